@@ -1,0 +1,3 @@
+dv/models/RM_IHPSG13_2P_256x32_c2_bm_bist.v
+dv/models/RM_IHPSG13_2P_256x16_c2_bm_bist.v
+dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.v

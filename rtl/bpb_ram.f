@@ -1,0 +1,2 @@
+rtl/bpb_ram_2p.v
+rtl/bpb_ram_1p.v
