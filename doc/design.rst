@@ -102,12 +102,13 @@ replay_start              in   1                    pulse from bpb_seq
 replay_slot               in   SLOT_W
 replay_nu                 in   NU_W
 replay_cell               in   CELL_W
-replay_busy               out  1                    high from replay_start until the last word
+replay_busy               out  1                    high from the cycle after replay_start
+                                                    through the cycle of rp_last
 rp_valid                  out  1                    one word of the replay
 rp_word                   out  WORD_W               w, 0 to 63
 rp_data_a                 out  48                   descrambled soft bits 8w to 8w + 7
-rp_data_b                 out  48                   descrambled soft bits 512 + 8w to 512 + 8w + 7,
-                                                    valid when w < 44
+rp_data_b                 out  48                   descrambled soft bits 512 + 8w to 512 + 8w + 7
+                                                    when w < 44, zero otherwise
 rp_last                   out  1                    with word 63
 ========================  ===  ===================  ==========================================
 
@@ -127,7 +128,8 @@ load_tag                  in   TAG_W
 load_gen                  in   GEN_W
 load_store_wr             in   1                    write the period into slot tag mod 4
 comb_use                  in   3                    bit m − 1 combines the slot of tag t − m
-comb_mask_flat            in   3 × 512              mask of offset m, codeword order
+comb_mask_flat            in   3 × 512              mask of offset m, codeword order, stable from
+                                                    load_start until load_done
 rp_*                      in                        from bpb_ingest
 cb_wr_en                  out  1                    channel-buffer write
 cb_wr_half                out  1
@@ -135,13 +137,20 @@ cb_wr_addr                out  WORD_W               codeword word a, LLRs 8a to 
 cb_wr_data                out  64                   eight 8-bit channel LLRs
 load_done                 out  1                    pulse after the last channel word and the
                                                     last store word are written
-store_state_flat          out  8 × 4 × 14           per context and slot: valid, tag, generation
-                                                    (bit 0 valid, 9:1 tag, 13:10 generation)
+store_state_flat          out  8 × 4 × 14           entry 4c + s for context c and slot s: bit 0
+                                                    valid, 9:1 tag, 13:10 generation
 clear_req                 in   NUM_CTX              clear the context's valid bits now
 inval_req                 in   1                    pulse, clear valid of the listed slots
 inval_ctx                 in   CTX_W
 inval_slots               in   4
 ========================  ===  ===================  ==========================================
+
+load_start comes at least one cycle before the first ``rp_valid``. The written
+slot turns valid in the cycle of ``load_done``. An ``inval_req`` naming the
+slot from the ``load_start`` cycle on, or a ``clear_req`` of the context after
+that cycle, leaves the slot invalid. A ``clear_req`` in the ``load_start``
+cycle is the marked job emptying the store before its own load, so the write
+stands.
 
 The period store is four 512 × 64 single-port banks (one per slot index).
 Word {ctx, a} of bank s holds LLRs 8a to 8a + 7 of the context's slot s, seven

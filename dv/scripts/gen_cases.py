@@ -23,6 +23,7 @@ MAX_FILE_BYTES = 1 << 20
 TAG_STEP = 4
 TAG_COUNT = 512
 ESN0_GRID = np.arange(-1.0, 6.0 + 1e-9, 0.25)
+THRESHOLD_GRID = np.arange(-10.0, -7.5 + 1e-9, 0.25)
 
 BEAT_TOKEN = re.compile(r"^[0-9a-fA-F]{12}$")
 PAYLOAD_TOKEN = re.compile(r"^[0-9a-fA-F]{8}$")
@@ -152,16 +153,16 @@ def coded_job(ctx, tagger, cell_id, lmax, ssb_index, payload, llr_maker,
     return job
 
 
-def single_l8(rng, scale):
+def single_l8(rng, scale, grid=ESN0_GRID, count=60):
     tagger = Tagger()
     jobs = []
-    for index in range(60):
+    for index in range(count):
         ctx = index % 8
         lmax = int(rng.choice(pbch_tx.LMAX_VALUES))
         cell_id = int(rng.integers(1008))
         payload, ssb_index = random_payload(rng, lmax)
         nu = ssb_index % pbch_tx.nu_count(lmax)
-        esn0 = float(rng.choice(ESN0_GRID))
+        esn0 = float(rng.choice(grid))
         bits = pbch_tx.pbch_bits(payload, cell_id, lmax, nu)
         llr = pbch_tx.quantize(pbch_tx.awgn_llr(bits, esn0, rng), scale)
         decoded = reference(llr, cell_id, lmax, nu)
@@ -181,6 +182,17 @@ def single_l8(rng, scale):
         "Each job should end DECODED with its payload at list size 8. The "
         "note above a job gives the float reference result on the same "
         "LLRs.",
+    ]
+    return header, jobs
+
+
+def threshold(rng, scale):
+    header, jobs = single_l8(rng, scale, THRESHOLD_GRID, 80)
+    header = [
+        "Single-period jobs over AWGN near the waterfall, Es/N0 from -10 to "
+        f"-7.5 dB, six-bit LLRs at scale {scale}.",
+        "Endings vary. The note above a job gives the float reference result "
+        "on the same LLRs, and the bit-exact model decides the record.",
     ]
     return header, jobs
 
@@ -342,6 +354,7 @@ FILES = [
     ("fullscale.txt", lambda rng, scale: fullscale(rng)),
     ("allzero.txt", lambda rng, scale: allzero(rng)),
     ("length.txt", lambda rng, scale: length(rng)),
+    ("threshold.txt", lambda rng, scale: threshold(rng, scale)),
 ]
 
 
