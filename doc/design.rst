@@ -60,20 +60,26 @@ bpb_regs
 Signal                    Dir  Width                Meaning
 ========================  ===  ===================  ==========================================
 APB4 slave                     see interface.rst
-irq                       out  1
+irq                       out  1                    IRQ_STATUS and IRQ_ENABLE non-zero, from the
+                                                    cycle after the event, low in reset
 slot_free                 out  1                    a slot is free for the next first beat
-alloc_slot                out  SLOT_W               the slot the next first beat gets
+alloc_slot                out  SLOT_W               the lowest free slot, which the next first
+                                                    beat gets
 job_start                 in   1                    pulse, first beat accepted
 job_start_ctx             in   CTX_W
 job_start_tag             in   TAG_W
-slot_desc_flat            out  4 × JD_W             job descriptor of each slot
+slot_desc_flat            out  4 × JD_W             job descriptor of each slot, valid from the
+                                                    cycle after job_start while the slot is owned
 slot_owned                out  4                    slot is owned by a job
 slot_release              in   1                    pulse, the slot's record has left and its
                                                     ``tlast`` has passed
 slot_release_idx          in   SLOT_W
-abort_cmd                 out  1                    pulse, ABORT written
+abort_cmd                 out  1                    pulse in the access cycle of a CMD write with
+                                                    ABORT
 abort_ctx                 out  CTX_W
-store_clear               out  NUM_CTX              pulse per context, empty the store now
+store_clear               out  NUM_CTX              pulse per context in the access cycle of an
+                                                    applied COMMIT or a FLUSH, when the context
+                                                    owns no slot and has no job_start then
 rec_fire                  in   1                    pulse, a record handshake completed
 rec_status                in   STATUS_W
 rec_abort_done            in   1                    pulse, the last ABORTED record of a

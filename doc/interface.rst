@@ -83,7 +83,9 @@ All registers are 32 bits wide. Accesses complete with no wait states, so
 byte. An access to an address that is not in the table below completes with
 ``pslverr`` high, reads as zero and changes nothing. A write to a read-only
 register also completes with ``pslverr`` high and changes nothing. Reads of
-write-only registers return zero without error.
+write-only registers return zero without error. Bits that a register's table
+does not list read as zero and ignore writes. IRQ_STATUS and IRQ_ENABLE use
+bits 3:0, and COMMIT_ERR uses bits 7:0.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -189,8 +191,10 @@ configuration, counts as in flight for a flush, and is ended by an abort.
 
 An applied commit and a FLUSH both empty the context's period store. This is
 an event, not a comparison of generations. When the context has no job in
-flight, the store is emptied at once. Otherwise the context's clear-pending
-bit is set, and the next job accepted for the context takes the mark and
+flight, the store is emptied at once. A clear-pending bit that is already set
+stays set, and the next job still takes the mark. A job whose slot is released
+in the cycle of the command still counts as in flight. Otherwise the context's
+clear-pending bit is set, and the next job accepted for the context takes the mark and
 clears the pending bit. The marked job empties the store when it reaches its
 turn in the load order, before its own first load, whether it has a pass to
 load or not (a malformed marked job clears it at its turn too).
@@ -228,7 +232,9 @@ below). Values where the mask bit is 0 are ignored.
 The SFN changes from period to period, so a known SFN refers to one period.
 The committed known SFN bits (ā\ :sub:`1` to ā\ :sub:`6` for SFN bits 9 to 4,
 ā\ :sub:`24` to ā\ :sub:`27` for SFN bits 3 to 0) describe the period of the
-first job accepted for the context after the commit, whose tag we call t0.
+first job accepted for the context after the last applied commit, whose tag we
+call t0. A refused commit or a FLUSH keeps t0, and a first beat in the cycle
+of the commit still uses the old t0.
 For a job with tag t, let Δ = (t − t0) mod 512. Its known SFN is the
 committed one plus 2Δ modulo 1024, and SFN bit i stays known only when it was
 known and every bit from b to i − 1 was known as well, where b is the lowest

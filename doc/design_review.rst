@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by working concrete cases
+through it. Each row below is a case that broke the plan, the fix that went
+into the specification, and the test or run that covers it. A row whose test
+is not yet written says so in the last column, and is listed in the README's
+known issues.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A context holds tags 40 to 42, firmware flushes, and the job that
+       should clear the store is aborted or malformed before its first load.
+       The next job of the same generation then combines the flushed
+       periods. Sixteen commits with no job between them bring the generation
+       back to its old value with the same result.
+     - high
+     - Emptying the store is an event. Every applied commit and every flush
+       clears the store at once when the context is idle, or marks the next
+       accepted job, which clears it at its turn in the load order, loaded or
+       not. The generation check stays as a second guard.
+     - not yet written (combining tests)
+   * - R2
+     - Pass 3 decodes while pass 4, or another context's first pass, loads.
+       If the decoder read the known bits and scrambling words from bpb_mask's
+       live outputs, pass 3 would freeze wrong values.
+     - high
+     - One pass descriptor per channel-buffer half, written when its load
+       starts. bpb_scd, bpb_list and bpb_post read only the descriptor of
+       their own half.
+     - top-level test ``known_b2b``
+   * - R3
+     - An abort at beat 2 of a streaming job would give its record only at
+       ``tlast``, more than 105 cycles later or never if ``tvalid`` pauses.
+     - high
+     - The streaming job's ABORTED record is queued at once. bpb_ingest drains
+       the rest of the job without checks and without a second ending.
+     - not yet written (abort tests)
+   * - R4
+     - With an 8-bit tag, a context silent for 257 periods matches stored slots
+       514 to 518 frames old and combines them with wrong masks.
+     - high
+     - The tag is the period count modulo 512, so equal tags are whole SFN
+       cycles apart. tuser is 12 bits.
+     - not yet written (combining tests)
+   * - R5
+     - Soft bits 0 and 512 of −32 with scrambling bits 1 become +32 each and
+       their sum +64 wraps in a 7-bit store.
+     - high
+     - bpb_ingest clamps −32 to −31 first, so the store range is −62 to 62.
+     - top-level test ``fullscale``
+   * - R6
+     - A commit deferred to the end of a streaming job copies whatever the
+       shadow holds then, merging two commits or letting an invalid write
+       escape the check.
+     - medium
+     - A commit is checked and applied at its write. The job keeps its
+       first-beat snapshot.
+     - not yet written (reconfiguration tests)
+   * - R7
+     - A size-2 rate-0 node with inputs −100 and −90 costs 127 leaf by leaf
+       but 190 by the node rule, so a model and RTL written from different
+       rules disagree.
+     - medium
+     - The specification defines the node rule with saturating accumulation,
+       and the model follows it.
+     - unit test of bpb_scd, model self test, top-level ``fullscale`` and
+       ``allzero``
+   * - R8
+     - With one known MIB bit and unknown SFN, guessing SFN bits 2 and 1 made
+       a one-pass job take four passes, and eight nu made 32.
+     - medium
+     - A known bit at a scrambled position is frozen only when v is fixed.
+       Otherwise bpb_post checks it after descrambling, so known bits never
+       add passes.
+     - top-level test ``known_b2b`` (no extra passes). The contradicting-bit
+       test is not yet written.
+   * - R9
+     - The job-buffer banks were planned as 48-bit two-port macros, which the
+       PDK does not have.
+     - medium
+     - Each bank is a 256 × 32 and a 256 × 16 two-port macro, and every macro
+       read is registered.
+     - RAM wrapper test, make synth
+   * - R10
+     - Numbering beats from 0 and calling a job short below 108 beats made
+       every job malformed.
+     - low
+     - Beats are numbered 0 to 107 and ``tlast`` belongs on beat 107.
+     - top-level test ``length``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Known SFN bits fixed at a commit go stale the next period. With D = 4
+       and a known SFN of 100, the job one tag later has SFN 102, the true
+       hypothesis is pruned and a clean block ends CRC_FAIL.
+     - high
+     - A known SFN describes the first job after the commit and is advanced
+       by two per tag for later jobs, bits whose carry is unknown becoming
+       unknown (interface specification, Known bits and the SFN).
+     - not yet written (combining tests)
+   * - S2
+     - A job for a context never committed has an empty nu set, so no pass,
+       no ending, and a slot that never frees, until all slots are held.
+     - high
+     - Every context resets to a valid configuration (cell 0, Lmax 8, nu 0,
+       L = 8, D = 1), so such a job decodes and ends in a record.
+     - top-level test ``unconfigured``
+   * - S3
+     - After a flush, the marked job is malformed and ends only after a later
+       good job of the context has combined the flushed periods.
+     - high
+     - The marked job clears the store when it reaches its turn in the load
+       order, before any later job of the context loads, whether it loads or
+       not. An abort that ends a marked job clears at once.
+     - not yet written (combining tests)
+   * - S4
+     - An abort after 30 of 64 words of a store write leaves a slot that mixes
+       two periods, and whether a later job uses it depends on cycles a model
+       cannot see.
+     - medium
+     - The slot's valid bit falls before the first word and rises after the
+       last. An abort invalidates slot (tag mod 4) of every job it ends.
+     - not yet written (abort tests)
