@@ -187,6 +187,14 @@ pd_wr_data                out  PD_W                 pass descriptor
 store_state_flat          in                        from bpb_rrc
 ========================  ===  ===================  ==========================================
 
+bpb_mask reads ``store_state_flat`` in the cycle of ``job_req``, so bpb_seq
+issues ``job_req`` only after ``load_done`` of the previous job's last load. A
+``job_req`` that arrives while a pass is being prepared drops that pass, and
+no ``pd_wr_en`` or ``pass_ready`` follows. ``pass_store_wr`` is high on every
+``pass_ready`` of a one-nu job, and bpb_seq applies it on pass 0 only. A job
+that carries the clear mark combines nothing (S = 0), because its store is
+emptied before its first load.
+
 bpb_scd
 ~~~~~~~
 
@@ -255,6 +263,8 @@ res_metric                out  PM_W
 res_fields                out  RES_W                record bits 127:56 of the candidate
 ========================  ===  ===================  ==========================================
 
+For a pass that is not accepted, ``res_metric`` and ``res_fields`` are zero.
+
 bpb_seq
 ~~~~~~~
 
@@ -272,8 +282,8 @@ Pass descriptor
 =================  ============================================================
 Field              Meaning
 =================  ============================================================
-slot, ctx, tag,    from the job descriptor
-gen
+slot               reserved, written as zero
+ctx, tag, gen      from the job descriptor
 nu, hyp            pass nu and hypothesis index
 span, hyp_x,       S, x and k of the timing hypothesis (0 when S = 0)
 hyp_k
@@ -281,6 +291,7 @@ cell, lmax, lsize  from the job descriptor
 frz_known,         per information bit k, frozen by a known value, and that code
 frz_value          value
 kmask, kval        the job's known payload bits after the SFN advance
-scr                four 32-bit first-scrambling words, word v bit i = s\ :sub:`i`
-                   for that v (0 at the unscrambled positions)
+scr                four 32-bit first-scrambling words, word v in bits 32v+31:32v
+                   of the field and bit i of it s\ :sub:`i` for that v (0 at the
+                   unscrambled positions)
 =================  ============================================================

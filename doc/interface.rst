@@ -361,8 +361,10 @@ consecutive bits c(j + v·M) of the Gold sequence with c\ :sub:`init` equal to
 the cell ID, j counting from 0 over those positions in ascending i, M = 29
 for Lmax 4 and 8 and M = 26 for Lmax 64, and v = 2·c\ :sub:`G(7)` + c\
 :sub:`G(8)` (SFN bits 2 and 1, which are not scrambled). The payload is then
-ā\ :sub:`j` = a′\ :sub:`G(j)` with the interleaving pattern of TS 38.212
-section 7.1.1::
+ā\ :sub:`i` = a′\ :sub:`G(J(i))` with the interleaving pattern G of TS 38.212
+section 7.1.1, where J(i) counts 0 to 9 over the SFN bits ā1 to ā6 and ā24 to
+ā27 in that order, J(28) = 10, J(29) to J(31) are 11 to 13, and J(i) counts 14
+to 31 over the other bits in ascending i::
 
    G = 16 23 18 17 8 30 10 6 24 7 0 5 3 2 1 4 9 11 12 13 14 15 19 20 21 22
        25 26 27 28 29 31
@@ -392,7 +394,7 @@ combined pass, when its SFN disagrees with the pass's timing hypothesis.
 Known bits frozen in the decoder
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A known payload bit ā\ :sub:`j` sits at c\ :sub:`i` with i = G(j), which is
+A known payload bit ā\ :sub:`j` sits at c\ :sub:`i` with i = G(J(j)), which is
 the information bit k with Π(k) = i. Its code value is ā\ :sub:`j` ⊕ s\
 :sub:`i`. The bit is frozen with that value in the decoder when s\ :sub:`i` is
 known for the pass, that is when s\ :sub:`i` is 0 by position, or when v is
