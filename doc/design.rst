@@ -228,6 +228,28 @@ bpb_scd issues no new leaf or rate-0 event until ``leaf_done`` of the previous
 leaf, so bpb_list sees events in tree order. A frozen leaf is answered like an
 information leaf, with the identity as ``fork_parent_flat``.
 
+``dec_busy`` rises in the cycle after ``dec_start`` and stays high through the
+``pass_end`` cycle, so ``dec_start`` is taken only while ``dec_busy`` is low.
+``leaf_done`` comes one or more cycles after ``leaf_valid``, and ``dec_bits``,
+``fork_parent_flat`` and ``path_active`` are read in the ``leaf_done`` cycle
+only. ``leaf_info``, ``leaf_info_idx`` and ``leaf_llr_flat`` hold from
+``leaf_valid`` until the next leaf. Inactive paths show zero λ and zero rate-0
+sums. ``r0_valid`` and ``leaf_valid`` never share a cycle. After ``dec_abort``
+no further ``leaf_valid``, ``r0_valid`` or ``pass_end`` is raised, except that
+a pass whose last ``leaf_done`` comes in the abort cycle ends normally. A leaf
+already offered is still answered, and ``dec_busy`` falls within 4 cycles of
+the abort, or of the answer to a leaf that was already open.
+
+The datapath has three stages. The issue stage reads the operands through the
+path's level pointer and the chunk multiplexer (or the channel buffer for the
+root) into registers. The execute stage computes f or g with saturation and
+writes the path's own LLR memory. The sum stage adds max(0, −α) over sixteen
+lanes in a balanced tree into a saturating 12-bit accumulator for rate-0
+nodes. An operation that reads the level its predecessor has just written
+takes those lanes from the result register, so the walk never stalls on a
+read-after-write hazard. A pass takes 288 operation cycles plus two cycles per
+leaf and the list's answer time.
+
 bpb_list
 ~~~~~~~~
 
