@@ -79,7 +79,10 @@ Registers
 ---------
 
 All registers are 32 bits wide. Accesses complete with no wait states, so
-``pready`` is high whenever ``rst_n`` is high. Writes honour ``pstrb`` per
+``pready`` is high whenever ``rst_n`` is high. Read data and the error response
+are taken in the setup phase of a transfer, so a read returns the register as
+it was in the cycle before the access phase. A transfer held through a reset
+returns reset values. Writes honour ``pstrb`` per
 byte. An access to an address that is not in the table below completes with
 ``pslverr`` high, reads as zero and changes nothing. A write to a read-only
 register also completes with ``pslverr`` high and changes nothing. Reads of

@@ -320,34 +320,81 @@ module bpb_regs (
     endcase
   end
 
+  reg [31:0] read_value;
   always @(*) begin
-    prdata  = 32'd0;
-    pslverr = 1'b0;
-    if (access) begin
-      if ((kind == KIND_NONE) || (pwrite && (kind == KIND_RO))) begin
-        pslverr = 1'b1;
-      end else if (!pwrite) begin
-        if (in_ctx_space) begin
-          prdata = (kind == KIND_WO) ? 32'd0 : ctx_read;
-        end else begin
-          case (word_addr)
-            `BPB_REG_ID:          prdata = `BPB_ID_VALUE;
-            `BPB_REG_VERSION:     prdata = `BPB_VERSION_VALUE;
-            `BPB_REG_IRQ_STATUS:  prdata = {{(32 - `BPB_IRQ_W) {1'b0}}, irq_status_reg};
-            `BPB_REG_IRQ_ENABLE:  prdata = {{(32 - `BPB_IRQ_W) {1'b0}}, irq_enable_reg};
-            `BPB_REG_COMMIT_ERR:  prdata = {24'd0, commit_err};
-            `BPB_REG_BUSY:        prdata = {20'd0, owned_reg, busy_vector};
-            `BPB_REG_CNT_ACCEPT:  prdata = counter_reg[CNT_ACCEPT];
-            `BPB_REG_CNT_DECODED: prdata = counter_reg[CNT_DECODED];
-            `BPB_REG_CNT_CRCFAIL: prdata = counter_reg[CNT_CRCFAIL];
-            `BPB_REG_CNT_EXHAUST: prdata = counter_reg[CNT_EXHAUST];
-            `BPB_REG_CNT_ABORTED: prdata = counter_reg[CNT_ABORTED];
-            `BPB_REG_CNT_MALFORM: prdata = counter_reg[CNT_MALFORM];
-            default:              prdata = 32'd0;
-          endcase
-        end
+    read_value = 32'd0;
+    if (in_ctx_space) begin
+      read_value = (kind == KIND_WO) ? 32'd0 : ctx_read;
+    end else begin
+      case (word_addr)
+        `BPB_REG_ID:          read_value = `BPB_ID_VALUE;
+        `BPB_REG_VERSION:     read_value = `BPB_VERSION_VALUE;
+        `BPB_REG_IRQ_STATUS:  read_value = {{(32 - `BPB_IRQ_W) {1'b0}}, irq_status_reg};
+        `BPB_REG_IRQ_ENABLE:  read_value = {{(32 - `BPB_IRQ_W) {1'b0}}, irq_enable_reg};
+        `BPB_REG_COMMIT_ERR:  read_value = {24'd0, commit_err};
+        `BPB_REG_BUSY:        read_value = {20'd0, owned_reg, busy_vector};
+        `BPB_REG_CNT_ACCEPT:  read_value = counter_reg[CNT_ACCEPT];
+        `BPB_REG_CNT_DECODED: read_value = counter_reg[CNT_DECODED];
+        `BPB_REG_CNT_CRCFAIL: read_value = counter_reg[CNT_CRCFAIL];
+        `BPB_REG_CNT_EXHAUST: read_value = counter_reg[CNT_EXHAUST];
+        `BPB_REG_CNT_ABORTED: read_value = counter_reg[CNT_ABORTED];
+        `BPB_REG_CNT_MALFORM: read_value = counter_reg[CNT_MALFORM];
+        default:              read_value = 32'd0;
+      endcase
+    end
+  end
+
+  // Reads of the reset state, for an access held through a reset
+  localparam [31:0] RESET_CFG = {
+    7'd0,
+    `BPB_RST_SEARCH,
+    1'b0,
+    `BPB_RST_DEPTH,
+    `BPB_RST_LSIZE,
+    2'd0,
+    `BPB_RST_LMAX,
+    2'd0,
+    `BPB_RST_CELL
+  };
+  reg [31:0] reset_value;
+  always @(*) begin
+    reset_value = 32'd0;
+    if (in_ctx_space) begin
+      case (ctx_offset)
+        `BPB_CTX_CFG, `BPB_CTX_ACT_CFG: reset_value = RESET_CFG;
+        `BPB_CTX_NU, `BPB_CTX_ACT_NU:   reset_value = {24'd0, `BPB_RST_NU};
+        default:                        reset_value = 32'd0;
+      endcase
+    end else if (word_addr == `BPB_REG_ID) begin
+      reset_value = `BPB_ID_VALUE;
+    end else if (word_addr == `BPB_REG_VERSION) begin
+      reset_value = `BPB_VERSION_VALUE;
+    end
+  end
+
+  // Read data and the error response are registered from the setup phase, so no
+  // combinational path runs from paddr to prdata. They are loaded on every
+  // cycle with psel high, and from the reset state while rst_n is low, so an
+  // access held through a reset returns reset values in the first cycle after it.
+  reg  [31:0] read_data_reg;
+  reg         read_error_reg;
+  wire        read_error = (kind == KIND_NONE) || (pwrite && (kind == KIND_RO));
+  always @(posedge clk) begin
+    if (psel) begin
+      read_error_reg <= read_error;
+      if (pwrite || read_error) begin
+        read_data_reg <= 32'd0;
+      end else if (!rst_n) begin
+        read_data_reg <= reset_value;
+      end else begin
+        read_data_reg <= read_value;
       end
     end
+  end
+
+  always @(*) begin
+    prdata  = read_data_reg;
+    pslverr = access && read_error_reg;
   end
 
   // pprot carries no meaning for this block

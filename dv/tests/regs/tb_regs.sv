@@ -407,6 +407,9 @@ class RegsModel;
     return 1'b0;
   endfunction
 
+  bit          held_error;
+  logic [31:0] held_data;
+
   function void step(input regs_in_t in, output regs_out_t out);
     reg_kind_e               kind;
     int                      index;
@@ -426,19 +429,28 @@ class RegsModel;
 
     out = '0;
     out.pready = in.rst_n;
+    decode(in.paddr, kind, index);
+    error = kind == REG_NONE || (in.pwrite && read_only(kind));
     if (!in.rst_n) begin
       reset();
+      // Read data is taken in the setup phase, from the reset state in reset
+      if (in.psel) begin
+        held_error = error;
+        held_data = (in.pwrite || error) ? '0 : read_value(kind, index);
+      end
       return;
     end
 
-    // Outputs of this cycle
-    decode(in.paddr, kind, index);
+    // Outputs of this cycle; read data and error come from the setup phase
     access = in.psel && in.penable;
     writing = access && in.pwrite;
-    error = kind == REG_NONE || (in.pwrite && read_only(kind));
     mask = byte_mask(in.pstrb);
-    out.pslverr = access && error;
-    if (access && !in.pwrite && !error) out.prdata = read_value(kind, index);
+    out.pslverr = access && held_error;
+    if (access && !in.pwrite && !held_error) out.prdata = held_data;
+    if (in.psel) begin
+      held_error = error;
+      held_data = (in.pwrite || error) ? '0 : read_value(kind, index);
+    end
 
     busy = busy_contexts();
     alloc = 0;
