@@ -230,6 +230,7 @@ module bpb_ingest (
       .WIDTH(LOW_BITS)
   ) u_bank_a_low (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en_reg & ~wr_bank_b_reg),
       .wr_addr(wr_addr_reg),
       .wr_data(wr_data_reg[LOW_BITS-1:0]),
@@ -242,6 +243,7 @@ module bpb_ingest (
       .WIDTH(HIGH_BITS)
   ) u_bank_a_high (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en_reg & ~wr_bank_b_reg),
       .wr_addr(wr_addr_reg),
       .wr_data(wr_data_reg[BEAT_BITS-1:LOW_BITS]),
@@ -254,6 +256,7 @@ module bpb_ingest (
       .WIDTH(LOW_BITS)
   ) u_bank_b_low (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en_reg & wr_bank_b_reg),
       .wr_addr(wr_addr_reg),
       .wr_data(wr_data_reg[LOW_BITS-1:0]),
@@ -266,6 +269,7 @@ module bpb_ingest (
       .WIDTH(HIGH_BITS)
   ) u_bank_b_high (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en_reg & wr_bank_b_reg),
       .wr_addr(wr_addr_reg),
       .wr_data(wr_data_reg[BEAT_BITS-1:LOW_BITS]),

@@ -3,6 +3,7 @@
 // corner, so a register follows it and reads take two cycles.
 module bpb_ram_1p (
     input  wire        clk,
+    input  wire        rst_n,
     input  wire        en,
     input  wire        we,
     input  wire [ 8:0] addr,
@@ -11,15 +12,18 @@ module bpb_ram_1p (
     output wire [63:0] rd_data
 );
 
-  wire        write = en & we;
-  wire        read = en & ~we;
+  // The macro is never enabled in reset, whatever the users' registers hold
+  // before their own reset has taken effect.
+  wire        enable = en & rst_n;
+  wire        write = enable & we;
+  wire        read = enable & ~we;
   wire [63:0] array_dout;
   reg         rd_pending_reg;
   reg  [63:0] rd_data_reg;
 
   RM_IHPSG13_1P_512x64_c2_bm_bist u_sram (
       .A_CLK      (clk),
-      .A_MEN      (en),
+      .A_MEN      (enable),
       .A_WEN      (write),
       .A_REN      (read),
       .A_ADDR     (addr),
@@ -38,10 +42,13 @@ module bpb_ram_1p (
   );
 
   // Output register
-  // The pending flag only decides when the data register loads, so it needs
-  // no reset. Before the first read returns rd_data has no meaning.
+  // Before the first read returns rd_data has no meaning.
   always @(posedge clk) begin
-    rd_pending_reg <= read;
+    if (!rst_n) begin
+      rd_pending_reg <= 1'b0;
+    end else begin
+      rd_pending_reg <= read;
+    end
     if (rd_pending_reg) begin
       rd_data_reg <= array_dout;
     end

@@ -6,6 +6,7 @@ module bpb_ram_2p #(
     parameter WIDTH = 32
 ) (
     input  wire             clk,
+    input  wire             rst_n,
     input  wire             wr_en,
     input  wire [      7:0] wr_addr,
     input  wire [WIDTH-1:0] wr_data,
@@ -14,6 +15,11 @@ module bpb_ram_2p #(
     output wire [WIDTH-1:0] rd_data
 );
 
+
+  // The macros are never enabled in reset, whatever the users' registers hold
+  // before their own reset has taken effect.
+  wire write_enable = wr_en & rst_n;
+  wire read_enable = rd_en & rst_n;
   localparam DEPTH = 256;
 
   wire [WIDTH-1:0] array_dout;
@@ -26,8 +32,8 @@ module bpb_ram_2p #(
 
       RM_IHPSG13_2P_256x32_c2_bm_bist u_sram (
           .A_CLK      (clk),
-          .A_MEN      (wr_en),
-          .A_WEN      (wr_en),
+          .A_MEN      (write_enable),
+          .A_WEN      (write_enable),
           .A_REN      (1'b0),
           .A_ADDR     (wr_addr),
           .A_DIN      (wr_data),
@@ -43,9 +49,9 @@ module bpb_ram_2p #(
           .A_BIST_DIN ({WIDTH{1'b0}}),
           .A_BIST_BM  ({WIDTH{1'b0}}),
           .B_CLK      (clk),
-          .B_MEN      (rd_en),
+          .B_MEN      (read_enable),
           .B_WEN      (1'b0),
-          .B_REN      (rd_en),
+          .B_REN      (read_enable),
           .B_ADDR     (rd_addr),
           .B_DIN      ({WIDTH{1'b0}}),
           .B_BM       ({WIDTH{1'b1}}),
@@ -65,8 +71,8 @@ module bpb_ram_2p #(
 
       RM_IHPSG13_2P_256x16_c2_bm_bist u_sram (
           .A_CLK      (clk),
-          .A_MEN      (wr_en),
-          .A_WEN      (wr_en),
+          .A_MEN      (write_enable),
+          .A_WEN      (write_enable),
           .A_REN      (1'b0),
           .A_ADDR     (wr_addr),
           .A_DIN      (wr_data),
@@ -82,9 +88,9 @@ module bpb_ram_2p #(
           .A_BIST_DIN ({WIDTH{1'b0}}),
           .A_BIST_BM  ({WIDTH{1'b0}}),
           .B_CLK      (clk),
-          .B_MEN      (rd_en),
+          .B_MEN      (read_enable),
           .B_WEN      (1'b0),
-          .B_REN      (rd_en),
+          .B_REN      (read_enable),
           .B_ADDR     (rd_addr),
           .B_DIN      ({WIDTH{1'b0}}),
           .B_BM       ({WIDTH{1'b1}}),
@@ -104,10 +110,10 @@ module bpb_ram_2p #(
       reg [WIDTH-1:0] array_dout_reg;
 
       always @(posedge clk) begin
-        if (wr_en) begin
+        if (write_enable) begin
           array_reg[wr_addr] <= wr_data;
         end
-        if (rd_en) begin
+        if (read_enable) begin
           array_dout_reg <= array_reg[rd_addr];
         end
       end
@@ -117,10 +123,13 @@ module bpb_ram_2p #(
   endgenerate
 
   // Output register
-  // The pending flag only decides when the data register loads, so it needs
-  // no reset. Before the first read returns rd_data has no meaning.
+  // Before the first read returns rd_data has no meaning.
   always @(posedge clk) begin
-    rd_pending_reg <= rd_en;
+    if (!rst_n) begin
+      rd_pending_reg <= 1'b0;
+    end else begin
+      rd_pending_reg <= read_enable;
+    end
     if (rd_pending_reg) begin
       rd_data_reg <= array_dout;
     end

@@ -270,6 +270,7 @@ module bpb_rrc (
 
       bpb_ram_1p u_bank (
           .clk    (clk),
+          .rst_n  (rst_n),
           .en     (s1_valid_reg & (write | bank_use_reg[g])),
           .we     (write),
           .addr   (store_addr),

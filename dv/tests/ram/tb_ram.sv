@@ -34,6 +34,7 @@ module ram_2p_bench #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk    (clk),
+      .rst_n  (1'b1),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -145,6 +146,7 @@ module ram_1p_bench #(
 
   bpb_ram_1p u_dut (
       .clk    (clk),
+      .rst_n  (1'b1),
       .en     (en),
       .we     (we),
       .addr   (addr),
