@@ -290,6 +290,17 @@ For a pass that is not accepted, ``res_metric`` and ``res_fields`` are zero.
 bpb_seq
 ~~~~~~~
 
+Beyond the signals named in the other tables, bpb_seq takes ``store_clear``
+from bpb_regs and drives ``clear_req`` as the OR of it and its own clears. It
+also reads ``dec_busy``, ``pass_end`` and ``replay_busy``. A ``dec_abort`` in the
+cycle of the last leaf's decision does not stop ``pass_end``, and every
+``pass_end`` is followed by ``res_valid`` for its half. ``dec_abort`` also stops
+a speculative pass of a stop-at-first job once an earlier pass is accepted, so
+bpb_list can see a new ``pass_begin`` without a ``pass_end``. bpb_seq registers
+``abort_cmd`` and acts on it one cycle later. A job whose first beat came in the
+write cycle is live by then, so the set of jobs it ends is unchanged.
+``load_start`` comes exactly one cycle before ``replay_start``.
+
 bpb_seq drives the job and pass flow (``job_req``, ``pass_req``,
 ``load_start``, ``replay_start``, ``dec_start``, ``dec_abort``), consumes
 ``job_start``, ``job_end``, ``load_done`` and ``res_valid``, sends records on

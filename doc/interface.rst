@@ -123,7 +123,8 @@ IRQ bit     Name         Set when
 0           RECORD       any record's ``m_axis`` handshake completes
 1           COMMIT_ERR   a commit is refused
 2           MALFORMED    a MALFORMED record's handshake completes
-3           ABORT_DONE   the last ABORTED record of an abort command leaves
+3           ABORT_DONE   the last ABORTED record of an abort command leaves,
+                         or the command ended no job
 ==========  ===========  =====================================================
 
 ``irq`` is high while any IRQ_STATUS bit and its IRQ_ENABLE bit are both set.
@@ -213,6 +214,11 @@ write with an ABORTED record:
 * a job that is still streaming in. It gets its ABORTED record at once, and
   its remaining beats up to ``tlast`` are consumed with no length or tuser
   check. Its slot is freed when both its ``tlast`` and its record have passed.
+
+A malformed job whose record has not yet entered the record queue is ended
+ABORTED like any other. Every slot is freed once its record has left, its
+``tlast`` has passed and any dropped load that still reads its job buffer has
+finished, which takes at most 72 cycles.
 
 The ABORTED records of one command leave in acceptance order, behind the
 context's records that were already queued. With ``m_axis_tready`` high, the
@@ -529,6 +535,8 @@ ABORT while the job's last pass completes           DECODED, CRC_FAIL or EXHAUST
                                                     predicted, or ABORTED (order free)
 ABORT after the record is in the record queue       the record is sent unchanged
 Two command bits in one CMD write                   abort, then commit, then flush
+COMMIT or FLUSH in the cycle a record of the        the job still counts as in flight, so
+context leaves                                      the clear goes to the next job
 CNT_CTRL clear in the cycle of a counter increment  the counter reads 1 afterwards
 IRQ_STATUS clear in the cycle the bit is set again  the bit stays set
 Shadow write in the cycle of a first beat           no effect on the job (it takes the

@@ -1,0 +1,132 @@
+# Beysehir-PBCH build and test entry points
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/flow.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VL_FLAGS ?= --binary --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
+  -j $(JOBS) -CFLAGS -O1
+
+# Unit tests: dv/tests/<name>/files.f with top tb_<name>
+UNIT_TESTS := ram regs ingest rrc mask post scd list seq model
+
+# Top-level tests: name, then plusargs
+TOP_TESTS := \
+  smoke:+test=smoke \
+  cases_noiseless:+test=cases+cases=dv/tests/cases/noiseless.txt \
+  cases_single:+test=cases+cases=dv/tests/cases/single_l8.txt \
+  cases_threshold:+test=cases+cases=dv/tests/cases/threshold.txt \
+  cases_length:+test=cases+cases=dv/tests/cases/length.txt \
+  lists:+test=lists \
+  known_b2b:+test=known_b2b \
+  fullscale:+test=fullscale \
+  allzero:+test=allzero \
+  length:+test=length \
+  throughput:+test=throughput \
+  reset:+test=reset \
+  unconfigured:+test=unconfigured \
+  combine:+test=combine \
+  regs:+test=regs \
+  errors:+test=errors
+
+# Tests that fail today, each with its reason in dv/known_issues.txt
+KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')
+
+RESULTS := $(BUILD)/results
+
+.PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary
+
+all: lint test elab
+
+# Lint of the shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -f rtl/bpb_top.f -f dv/models/models.f --top-module bpb_top
+	$(SLANG) -f rtl/bpb_top.f -f dv/models/models.f --top bpb_top --quiet
+	@echo "lint: PASS bpb_top"
+
+# Verilator builds, one per testbench
+$(BUILD)/vl/%/Vtb: FORCE
+	@mkdir -p $(BUILD)/vl/$*
+	@$(VERILATOR) $(VL_FLAGS) -f $(if $(filter top,$*),dv/tb/files.f,dv/tests/$*/files.f) \
+	  --top-module $(if $(filter top,$*),tb_top,tb_$*) -Mdir $(BUILD)/vl/$* -o Vtb \
+	  > $(BUILD)/vl/$*/build.log 2>&1 || { tail -n 30 $(BUILD)/vl/$*/build.log; exit 1; }
+
+FORCE:
+
+# One test: $(call run_test,<name>,<binary>,<plusargs>)
+define run_test
+	@mkdir -p $(RESULTS)
+	@if $(2) +seed=$(SEED) $(subst +, +,$(3)) > $(RESULTS)/$(1).log 2>&1 \
+	    && grep -q '^TEST PASSED' $(RESULTS)/$(1).log; then \
+	  echo "PASS $(1)" | tee $(RESULTS)/$(1).result; \
+	elif echo " $(KNOWN_ISSUES) " | grep -q " $(1) "; then \
+	  echo "KNOWN $(1)" | tee $(RESULTS)/$(1).result; \
+	else \
+	  tail -n 20 $(RESULTS)/$(1).log; echo "FAIL $(1)" | tee $(RESULTS)/$(1).result; \
+	fi
+endef
+
+test-unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%: $(BUILD)/vl/%/Vtb
+	$(call run_test,unit_$*,$(BUILD)/vl/$*/Vtb,)
+
+test-top: $(BUILD)/vl/top/Vtb
+	$(foreach t,$(TOP_TESTS),$(call run_test,top_$(firstword $(subst :, ,$(t))),$(BUILD)/vl/top/Vtb,$(word 2,$(subst :, ,$(t))))
+	)
+
+# Top-level smoke and unit tests again in the team simulator
+test-sim:
+	@mkdir -p $(RESULTS)
+	@for t in $(UNIT_TESTS); do \
+	  if ( $(call SIM_RUN,dv/tests/$$t/files.f,tb_$$t,$(SEED),$(BUILD)/sim/$$t,+seed=$(SEED)) ); then \
+	    echo "PASS sim_$$t" | tee $(RESULTS)/sim_$$t.result; \
+	  else echo "FAIL sim_$$t" | tee $(RESULTS)/sim_$$t.result; fi; \
+	done
+	@if ( $(call SIM_RUN,dv/tb/files.f,tb_top,$(SEED),$(BUILD)/sim/top,+seed=$(SEED) +test=smoke) ); then \
+	  echo "PASS sim_top_smoke" | tee $(RESULTS)/sim_top_smoke.result; \
+	else echo "FAIL sim_top_smoke" | tee $(RESULTS)/sim_top_smoke.result; fi
+
+# Python self test of the transmit chain and case files
+test-py:
+	@mkdir -p $(RESULTS)
+	@if python3 dv/scripts/test_pbch_tx.py > $(RESULTS)/py_tx.log 2>&1; then \
+	  echo "PASS py_tx" | tee $(RESULTS)/py_tx.result; \
+	else tail -n 20 $(RESULTS)/py_tx.log; echo "FAIL py_tx" | tee $(RESULTS)/py_tx.result; fi
+
+test:
+	@rm -rf $(RESULTS)
+	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim
+	@$(MAKE) --no-print-directory summary
+
+# A make target as one CI check: $(call check,<name>,<target>)
+define check
+	@mkdir -p $(RESULTS)
+	@if $(MAKE) --no-print-directory $(2) > $(RESULTS)/$(1).log 2>&1; then \
+	  echo "PASS $(1)" | tee $(RESULTS)/$(1).result; \
+	else tail -n 30 $(RESULTS)/$(1).log; echo "FAIL $(1)" | tee $(RESULTS)/$(1).result; fi
+endef
+
+ci:
+	@rm -rf $(RESULTS)
+	$(call check,lint,lint)
+	$(call check,elab,elab)
+	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim
+	@$(MAKE) --no-print-directory summary
+
+summary:
+	@cat $(RESULTS)/*.result 2>/dev/null | awk '\
+	  $$1 == "PASS" { pass++ } $$1 == "FAIL" { fail++; print "failed: " $$2 } \
+	  $$1 == "KNOWN" { known++; print "known issue: " $$2 } \
+	  END { if (known > 0) printf "%d known issues failed as listed in dv/known_issues.txt\n", known; \
+	        printf "%d passed, %d failed\n", pass, fail; exit (fail > 0) }'
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs, applied to copies only)."""
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "result"]
+
+# Unit test that each RTL file belongs to
+UNIT_OF_FILE = [
+    (r"bpb_scd", "scd"),
+    (r"bpb_list", "list"),
+    (r"bpb_ingest|bpb_gold", "ingest"),
+    (r"bpb_rrc", "rrc"),
+    (r"bpb_mask", "mask"),
+    (r"bpb_post", "post"),
+    (r"bpb_seq", "seq"),
+    (r"bpb_regs", "regs"),
+]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-eq", r"!=(?!=)", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r"(?<![<])<(?![<=])", "<="),
+    ("gt-ge", r"(?<![>-])>(?![>=])", ">="),
+    ("add-sub", r"(?<![+])\+(?![+:])", "-"),
+    ("sub-add", r"(?<![-])-(?![-:>])", "+"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("not-drop", r"!(?!=)", ""),
+    ("inv-drop", r"~(?![&|^])", ""),
+    ("bitand-or", r"(?<![&])&(?![&])", "|"),
+    ("bitor-and", r"(?<![|])\|(?![|])", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|busy|start|done|req|ack|pending|owned|fire|last|count|enable|"
+    r"abort|clear|full|empty|head|tail|half|stall|active|free|release|drain")
+
+
+def unit_of(path):
+    for pattern, unit in UNIT_OF_FILE:
+        if re.search(pattern, os.path.basename(path)):
+            return unit
+    return None
+
+
+def code_part(line):
+    """Statement text without a trailing comment, or None for lines we skip."""
+    text = line.split("//")[0].rstrip()
+    stripped = text.strip()
+    if not stripped or stripped.startswith(("`", "input", "output", "inout", "module", "localparam",
+                                            "parameter", "wire [", "reg [", "reg ", "integer",
+                                            "genvar", "function", "endfunction", "/*", "*")):
+        return None
+    # Only the right-hand side of an assignment or a condition is mutated
+    return text
+
+
+def mutate(text):
+    """First operator of the fixed list that applies, with the mutated text."""
+    if "<=" in text and re.search(r"^\s*\w[\w\[\]:.+*-]*\s*<=", text):
+        left, right = text.split("<=", 1)
+        prefix = left + "<="
+    elif re.search(r"^\s*assign\b", text) and "=" in text:
+        left, right = text.split("=", 1)
+        prefix = left + "="
+    elif re.search(r"^\s*(if|else if|end else if)\s*\(", text):
+        prefix, right = "", text
+    elif re.search(r"^\s*\w[\w\[\]:.]*\s*=[^=]", text):
+        left, right = text.split("=", 1)
+        prefix = left + "="
+    else:
+        return None
+    # Constant assignments and the reset branch are left alone, and so is
+    # everything inside a bit select, so a mutant changes logic, not widths.
+    if "rst_n" in text or re.fullmatch(r"\s*[{}\w'`]*(\{[\w'`]*\{[\w'`]*\}\})?[\w'`]*\s*;?\s*", right):
+        return None
+    masked = re.sub(r"\[[^\]]*\]", lambda m: " " * len(m.group(0)), right)
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, masked)
+        if match:
+            new_right = right[:match.start()] + replacement + right[match.end():]
+            return name, prefix + new_right
+    return None
+
+
+def candidates():
+    rows = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if not name.endswith(".v") or unit_of(name) is None:
+            continue
+        path = os.path.join("rtl", name)
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, line in enumerate(handle, 1):
+                text = code_part(line)
+                if text is None:
+                    continue
+                result = mutate(text)
+                if result is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                rows.append((path, number, kind, result[0], text.strip(), result[1].strip()))
+    return rows
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line.rstrip("\n") for line in handle if not line.startswith("#")]
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line]
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL mutants, each applied to a copy of rtl/\n")
+        handle.write("# and run against the test in the last column. Drawn by dv/mutants/mutants.py draw.\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken and
+            (not args.units or unit_of(c[0]) in args.units)]
+    # shuf draws from a fixed byte stream, so the draw repeats for the same seed
+    os.makedirs(os.path.join(ROOT, "build", "mutants"), exist_ok=True)
+    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    block = args.seed.encode()
+    with open(source, "wb") as handle:
+        for _ in range(4096):
+            block = hashlib.sha256(block).digest()
+            handle.write(block)
+    picked = []
+    for kind in ("control", "data"):
+        lines = "\n".join(f"{c[0]}:{c[1]}" for c in pool if c[2] == kind)
+        shuffled = subprocess.run(
+            ["shuf", "-n", str(args.count // 2), f"--random-source={source}"],
+            input=lines, capture_output=True, text=True, check=True).stdout.split()
+        picked += [c for key in shuffled for c in pool if f"{c[0]}:{c[1]}" == key]
+    next_id = len(rows) + 1
+    for path, number, kind, operator, old, new in picked:
+        rows.append({"id": f"M{next_id:02d}", "file": path, "line": number, "kind": kind,
+                     "operator": operator, "old": old, "new": new,
+                     "test": f"unit_{unit_of(path)}", "result": "not run"})
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picked)} mutants into {os.path.relpath(TABLE, ROOT)}")
+
+
+def run(args):
+    rows = read_table()
+    failures = 0
+    for row in rows:
+        if args.units and row["test"].replace("unit_", "") not in args.units:
+            continue
+        unit = row["test"].replace("unit_", "")
+        work = os.path.join(ROOT, "build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        for folder in ("rtl", "dv"):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+            row["result"] = "line gone"
+            print(f"{row['id']} line gone")
+            continue
+        original = lines[number - 1]
+        lines[number - 1] = original.replace(row["old"], row["new"], 1)
+        with open(target, "w") as handle:
+            handle.writelines(lines)
+        build = subprocess.run(
+            ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
+             "-Wno-style", "-O1", "-j", str(os.cpu_count()), "-f", f"dv/tests/{unit}/files.f",
+             "--top-module", f"tb_{unit}", "-Mdir", "obj", "-o", "Vtb"],
+            cwd=work, capture_output=True, text=True)
+        if build.returncode != 0:
+            row["result"] = "no build"
+        else:
+            try:
+                test = subprocess.run([os.path.join(work, "obj", "Vtb"), f"+seed={args.seed}"],
+                                      cwd=work, capture_output=True, text=True,
+                                      timeout=args.timeout)
+                passed = test.returncode == 0 and "TEST PASSED" in test.stdout
+                row["result"] = "survived" if passed else "killed"
+            except subprocess.TimeoutExpired:
+                row["result"] = "timeout"
+        if row["result"] in ("survived", "timeout"):
+            failures += 1
+        print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} {row['result']}")
+        shutil.rmtree(work, ignore_errors=True)
+    write_table(rows)
+    summary = {}
+    for row in rows:
+        summary[row["result"]] = summary.get(row["result"], 0) + 1
+    print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(summary.items())))
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="beysehir-pbch")
+    draw_parser.add_argument("--units", nargs="*")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--seed", type=int, default=1)
+    run_parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
