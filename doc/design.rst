@@ -224,8 +224,8 @@ r0_sum_flat               out  8 × PM_W             saturated sum of max(0, −
 pass_end                  out  1                    pulse after the last leaf's decision
 ========================  ===  ===================  ==========================================
 
-bpb_scd issues no new leaf or rate-0 event until ``leaf_done`` of the previous
-leaf, so bpb_list sees events in tree order. A frozen leaf is answered like an
+bpb_scd issues no new leaf or rate-0 event before the cycle of ``leaf_done``
+of the previous leaf, so bpb_list sees events in tree order. A frozen leaf is answered like an
 information leaf, with the identity as ``fork_parent_flat``.
 
 ``dec_busy`` rises in the cycle after ``dec_start`` and stays high through the
@@ -269,6 +269,16 @@ rank_bits_flat            out  8 × 56               information bits c′ of ra
 rank_metric_flat          out  8 × PM_W
 rank_ack                  in   1                    pulse from bpb_post
 ========================  ===  ===================  ==========================================
+
+bpb_list answers a frozen or known leaf in the cycle after ``leaf_valid`` and
+a forking information leaf two cycles after it (one at L = 1). The fork ranks
+the sixteen candidates with 120 comparators and bit counts, and an 8-to-1
+selection per path moves metric, parent and decided bits into place. After a
+fork, a path past the last survivor has its own index in ``fork_parent_flat``
+and bit 0 in ``dec_bits``. After a forced leaf every path carries the forced
+bit. Ranks from ``rank_count`` upward read as zero. ``rank_valid`` rises in the
+cycle after ``pass_end``, and ``pass_end`` may come in the cycle of
+``rank_ack`` but never earlier while ``rank_valid`` is high.
 
 bpb_post
 ~~~~~~~~
