@@ -71,8 +71,9 @@ job_start_tag             in   TAG_W
 slot_desc_flat            out  4 × JD_W             job descriptor of each slot, valid from the
                                                     cycle after job_start while the slot is owned
 slot_owned                out  4                    slot is owned by a job
-slot_release              in   1                    pulse, the slot's record has left and its
-                                                    ``tlast`` has passed
+slot_release              in   1                    pulse, the slot's record has left, its
+                                                    ``tlast`` has passed and no load of its
+                                                    job runs
 slot_release_idx          in   SLOT_W
 abort_cmd                 out  1                    pulse in the access cycle of a CMD write with
                                                     ABORT
@@ -83,7 +84,8 @@ store_clear               out  NUM_CTX              pulse per context in the acc
 rec_fire                  in   1                    pulse, a record handshake completed
 rec_status                in   STATUS_W
 rec_abort_done            in   1                    pulse, the last ABORTED record of a
-                                                    command left
+                                                    command left, or two cycles after
+                                                    abort_cmd when the command ended no job
 ctx_busy                  out  NUM_CTX              context has a job in flight
 ========================  ===  ===================  ==========================================
 
@@ -309,7 +311,11 @@ a speculative pass of a stop-at-first job once an earlier pass is accepted, so
 bpb_list can see a new ``pass_begin`` without a ``pass_end``. bpb_seq registers
 ``abort_cmd`` and acts on it one cycle later. A job whose first beat came in the
 write cycle is live by then, so the set of jobs it ends is unchanged.
-``load_start`` comes exactly one cycle before ``replay_start``.
+``load_start`` comes exactly one cycle before ``replay_start``. bpb_seq
+registers the job descriptor at the job's turn and drives it on ``job_desc``
+until the next turn, so a slot can be freed while bpb_mask still plans a job
+that has ended. An abort ends every job of the context whose record is not yet
+in the record queue and that no earlier abort has ended.
 
 bpb_seq drives the job and pass flow (``job_req``, ``pass_req``,
 ``load_start``, ``replay_start``, ``dec_start``, ``dec_abort``), consumes

@@ -215,8 +215,10 @@ write with an ABORTED record:
   its remaining beats up to ``tlast`` are consumed with no length or tuser
   check. Its slot is freed when both its ``tlast`` and its record have passed.
 
-A malformed job whose record has not yet entered the record queue is ended
-ABORTED like any other. Every slot is freed once its record has left, its
+A job that has finished but whose record has not yet entered the record
+queue, such as a malformed job waiting behind an older job of its context, is
+ended ABORTED like any other. An abort that ends no job sets ABORT_DONE two
+cycles after the write. Every slot is freed once its record has left, its
 ``tlast`` has passed and any dropped load that still reads its job buffer has
 finished, which takes at most 72 cycles.
 

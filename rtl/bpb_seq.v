@@ -100,6 +100,7 @@ module bpb_seq (
   reg     [        SLOTS-1:0] pushed_reg;
   reg     [        SLOTS-1:0] left_reg;
   reg     [        SLOTS-1:0] expedite_reg;
+  reg     [        SLOTS-1:0] aborted_reg;
   reg     [        SLOTS-1:0] abort_last_reg;
   reg     [`BPB_STATUS_W-1:0] status_reg        [0:SLOTS-1];
   reg     [   `BPB_CTX_W-1:0] ctx_reg           [0:SLOTS-1];
@@ -136,6 +137,8 @@ module bpb_seq (
   reg                         abort_seen_reg;
   reg     [   `BPB_CTX_W-1:0] abort_ctx_reg;
   reg     [        SLOTS-1:0] abort_ended_reg;
+  reg                         abort_none_reg;
+  reg     [    `BPB_JD_W-1:0] job_desc_reg;
 
   // Descriptor fields
   wire    [    `BPB_JD_W-1:0] desc              [0:SLOTS-1];
@@ -152,7 +155,7 @@ module bpb_seq (
   endgenerate
 
   // Load side outputs
-  wire                  ls_active;
+  wire                  ls_loading;
   wire [    SLOT_W-1:0] ls_slot;
   wire                  ls_half;
   wire [ `BPB_NU_W-1:0] ls_nu;
@@ -171,11 +174,14 @@ module bpb_seq (
   // Record queue outputs
   wire                  rq_full;
   wire [    SLOT_W-1:0] rq_head;
+  wire                  rq_abort_done;
 
   // Abort
   // abort_cmd comes combinationally from the APB write, so we register it and
   // act a cycle later. A job whose first beat came in the write cycle is live
-  // by then and is ended with the context's other unfinished jobs.
+  // by then and is ended with the context's other jobs. Every job of the
+  // context whose record is not yet queued is ended, finished or not, except
+  // one that an earlier abort has already ended.
   reg                   abort_req_reg;
   reg  [`BPB_CTX_W-1:0] abort_req_ctx_reg;
   reg  [     SLOTS-1:0] ctx_hit;
@@ -187,7 +193,7 @@ module bpb_seq (
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       ctx_hit[s] = abort_req_reg & live_reg[s] & (ctx_reg[s] == abort_req_ctx_reg);
-      ended[s] = ctx_hit[s] & ~done_reg[s];
+      ended[s] = ctx_hit[s] & ~pushed_reg[s] & ~aborted_reg[s];
       expedite_set[s] = ctx_hit[s] & ~pushed_reg[s];
     end
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -294,7 +300,7 @@ module bpb_seq (
       .job_over        (done_reg | kill_slots),
       .half_free       ({half_state_reg[1] == HALF_FREE, half_state_reg[0] == HALF_FREE}),
       .half_cancel     (half_drop_reg | kill_half),
-      .active          (ls_active),
+      .loading         (ls_loading),
       .slot            (ls_slot),
       .half            (ls_half),
       .nu              (ls_nu),
@@ -344,7 +350,9 @@ module bpb_seq (
 
   wire              push = |push_cand & ~rq_full;
 
-  // Slots to release: record gone, tlast seen, no load of the job running
+  // Slots to release: record gone, tlast seen, no load of the job running.
+  // A job that has ended may still hold the load side while bpb_mask plans
+  // it. That planning reads the latched job_desc, so it does not keep the slot.
   reg  [ SLOTS-1:0] release_ok;
   reg               release_any;
   reg  [SLOT_W-1:0] release_pick;
@@ -355,7 +363,7 @@ module bpb_seq (
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
       release_ok[s] = live_reg[s] & tlast_reg[s] &
           (left_reg[s] | (rec_fire & (rq_head == s[SLOT_W-1:0]))) &
-          ~(ls_active & (ls_slot == s[SLOT_W-1:0]));
+          ~(ls_loading & (ls_slot == s[SLOT_W-1:0]));
       if (release_ok[s]) begin
         release_any  = 1'b1;
         release_pick = s[SLOT_W-1:0];
@@ -374,6 +382,7 @@ module bpb_seq (
       pushed_reg     <= {SLOTS{1'b0}};
       left_reg       <= {SLOTS{1'b0}};
       expedite_reg   <= {SLOTS{1'b0}};
+      aborted_reg    <= {SLOTS{1'b0}};
       abort_last_reg <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         status_reg[s] <= {`BPB_STATUS_W{1'b0}};
@@ -395,6 +404,7 @@ module bpb_seq (
           pushed_reg[s]     <= 1'b0;
           left_reg[s]       <= 1'b0;
           expedite_reg[s]   <= 1'b0;
+          aborted_reg[s]    <= 1'b0;
           abort_last_reg[s] <= 1'b0;
           status_reg[s]     <= {`BPB_STATUS_W{1'b0}};
           ctx_reg[s]        <= job_start_ctx;
@@ -415,6 +425,7 @@ module bpb_seq (
           end
           if (ended[s]) begin
             done_reg[s]       <= 1'b1;
+            aborted_reg[s]    <= 1'b1;
             status_reg[s]     <= `BPB_ST_ABORTED;
             abort_last_reg[s] <= ended_last[s];
           end else if (turn_bad && turn_slot == s[SLOT_W-1:0]) begin
@@ -602,6 +613,8 @@ module bpb_seq (
       abort_seen_reg    <= 1'b0;
       abort_ctx_reg     <= {`BPB_CTX_W{1'b0}};
       abort_ended_reg   <= {SLOTS{1'b0}};
+      abort_none_reg    <= 1'b0;
+      job_desc_reg      <= {`BPB_JD_W{1'b0}};
       for (c = 0; c < CTXS; c = c + 1) begin
         inval_pend_reg[c] <= {SLOTS{1'b0}};
       end
@@ -619,9 +632,14 @@ module bpb_seq (
       abort_seen_reg    <= abort_req_reg;
       abort_ctx_reg     <= abort_req_ctx_reg;
       abort_ended_reg   <= ended;
+      abort_none_reg    <= abort_req_reg & ~|ended;
       clear_reg         <= abort_clear | turn_clear_vec;
 
-      inval_reg         <= inval_issue;
+      if (turn_take) begin
+        job_desc_reg <= desc[turn_slot];
+      end
+
+      inval_reg <= inval_issue;
       for (c = 0; c < CTXS; c = c + 1) begin
         if (inval_pick[c]) begin
           inval_ctx_reg <= c[`BPB_CTX_W-1:0];
@@ -641,7 +659,7 @@ module bpb_seq (
   assign inval_req        = inval_reg;
   assign inval_ctx        = inval_ctx_reg;
   assign inval_slots      = inval_slots_reg;
-  assign job_desc         = desc[ls_slot];
+  assign job_desc         = job_desc_reg;
   assign pass_half        = ls_half;
   assign load_half        = ls_half;
   assign load_ctx         = ctx_reg[ls_slot];
@@ -705,7 +723,10 @@ module bpb_seq (
       .m_axis_tlast  (m_axis_tlast),
       .rec_fire      (rec_fire),
       .rec_status    (rec_status),
-      .rec_abort_done(rec_abort_done)
+      .rec_abort_done(rq_abort_done)
   );
+
+  // An abort that ends no job reports done at once, with no record.
+  assign rec_abort_done = rq_abort_done | abort_none_reg;
 
 endmodule

@@ -24,7 +24,7 @@ module bpb_seq_load (
     input  wire [ `BPB_NUM_SLOTS-1:0] job_over,
     input  wire [                1:0] half_free,
     input  wire [                1:0] half_cancel,
-    output wire                       active,
+    output wire                       loading,
     output wire [    `BPB_SLOT_W-1:0] slot,
     output wire                       half,
     output wire [      `BPB_NU_W-1:0] nu,
@@ -74,8 +74,11 @@ module bpb_seq_load (
   reg                        pass_req_reg;
   reg                        load_start_reg;
   reg                        replay_start_reg;
+  reg                        over_reg;
 
-  wire                       over = job_over[slot_reg];
+  // The job's slot can be released and taken by a new job while bpb_mask
+  // still plans the ended one, so we keep the ending in over_reg.
+  wire                       over = over_reg | job_over[slot_reg];
   wire                       free_half = ~half_free[0];
   wire                       all_loaded = (pass_reg == num_reg);
   wire                       first_pass = (pass_reg == {`BPB_PASS_CNT_W{1'b0}});
@@ -164,6 +167,7 @@ module bpb_seq_load (
       pass_req_reg     <= 1'b0;
       load_start_reg   <= 1'b0;
       replay_start_reg <= 1'b0;
+      over_reg         <= 1'b0;
     end else begin
       state_reg        <= state_next;
       job_req_reg      <= (state_next == ST_JOB) && (state_reg != ST_JOB);
@@ -172,6 +176,11 @@ module bpb_seq_load (
       replay_start_reg <= (state_reg == ST_START) && !replay_busy;
       if (state_reg == ST_IDLE && turn_take) begin
         slot_reg <= turn_slot;
+      end
+      if (state_reg == ST_IDLE) begin
+        over_reg <= 1'b0;
+      end else if (job_over[slot_reg]) begin
+        over_reg <= 1'b1;
       end
       if (state_reg == ST_JOB && job_ack) begin
         num_reg  <= job_num_hyp;
@@ -190,7 +199,7 @@ module bpb_seq_load (
     end
   end
 
-  assign active           = (state_reg != ST_IDLE);
+  assign loading          = (state_reg == ST_START) || (state_reg == ST_WAIT);
   assign slot             = slot_reg;
   assign half             = half_reg;
   assign claim_half       = free_half;

@@ -14,6 +14,7 @@ module bpb_seq_chk (
     input logic [`BPB_NUM_SLOTS*`BPB_JD_W-1:0] slot_desc_flat,
     input logic                                slot_release,
     input logic [             `BPB_SLOT_W-1:0] slot_release_idx,
+    input logic                                abort_cmd,
     input logic                                job_req,
     input logic                                job_ack,
     input logic [         `BPB_PASS_CNT_W-1:0] job_num_hyp,
@@ -41,12 +42,14 @@ module bpb_seq_chk (
     // internal state
     input logic [                         5:0] half_state_flat,
     input logic [                         1:0] half_drop,
+    input logic [             `BPB_SLOT_W-1:0] load_slot,
     input logic [             `BPB_SLOT_W-1:0] rq_head,
     input logic                                rq_push,
     input logic                                rq_full
 );
 
   localparam int SLOTS = `BPB_NUM_SLOTS;
+  localparam int RELEASE_LIMIT = 72;
   localparam logic [2:0] HALF_FREE = 3'd0;
   localparam logic [2:0] HALF_LOADING = 3'd1;
   localparam logic [2:0] HALF_FULL = 3'd2;
@@ -67,6 +70,10 @@ module bpb_seq_chk (
   logic                      mask_busy_reg;
   logic                      pass_busy_reg;
   logic                      load_busy_reg;
+  logic [ `BPB_SLOT_W-1:0]   load_slot_reg;
+  logic [         SLOTS-1:0] free_ready;
+  logic [               3:0] free_wait_reg [SLOTS];
+  logic [               6:0] hold_wait_reg [SLOTS];
   logic [1:0][         2:0] half_state;
   logic                      older_waiting;
 
@@ -88,6 +95,30 @@ module bpb_seq_chk (
       if (live_reg[s] && !recorded_reg[s] && s != int'(rq_head) &&
           ctx_reg[s] == ctx_reg[rq_head] && order_reg[s] < order_reg[rq_head]) begin
         older_waiting = 1'b1;
+      end
+    end
+  end
+
+  // A slot that could be freed: record gone, tlast seen, no load of it running
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      free_ready[s] = live_reg[s] && recorded_reg[s] && ended_reg[s] &&
+          !(load_busy_reg && int'(load_slot_reg) == s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        free_wait_reg[s] <= '0;
+        hold_wait_reg[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!free_ready[s]) free_wait_reg[s] <= '0;
+        else if (free_wait_reg[s] != '1) free_wait_reg[s] <= free_wait_reg[s] + 1'b1;
+        if (!(live_reg[s] && recorded_reg[s] && ended_reg[s])) hold_wait_reg[s] <= '0;
+        else if (hold_wait_reg[s] != '1) hold_wait_reg[s] <= hold_wait_reg[s] + 1'b1;
       end
     end
   end
@@ -136,6 +167,7 @@ module bpb_seq_chk (
       else if (pass_ready) pass_busy_reg <= 1'b0;
       if (load_start) load_busy_reg <= 1'b1;
       else if (load_done) load_busy_reg <= 1'b0;
+      if (load_start) load_slot_reg <= load_slot;
     end
   end
 
@@ -162,10 +194,12 @@ module bpb_seq_chk (
       rec_fire |-> rec_status == m_axis_tdata[`BPB_REC_STATUS])
   else $error("%m: rec_status differs from the record");
 
+  // An abort that ends no job reports done two cycles after the write.
   a_abort_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_abort_done |-> rec_fire && m_axis_tdata[`BPB_REC_STATUS] == `BPB_ST_ABORTED)
-  else $error("%m: rec_abort_done without an ABORTED record leaving");
+      rec_abort_done |-> (rec_fire && m_axis_tdata[`BPB_REC_STATUS] == `BPB_ST_ABORTED) ||
+                         $past(abort_cmd, 2))
+  else $error("%m: rec_abort_done with no ABORTED record leaving and no abort just before");
 
   // One record per job, after its first beat, in acceptance order per context
   a_records_bounded :
@@ -193,6 +227,22 @@ module bpb_seq_chk (
       slot_release |-> live_reg[slot_release_idx] && recorded_reg[slot_release_idx] &&
                        ended_reg[slot_release_idx])
   else $error("%m: slot %0d released before its record and tlast", slot_release_idx);
+
+  a_release_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_release |-> !(load_busy_reg && load_slot_reg == slot_release_idx))
+  else $error("%m: slot %0d released while a load reads it", slot_release_idx);
+
+  // Four slots can wait at most a few cycles for the one release per cycle.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    a_release_prompt :
+    assert property (@(posedge clk) disable iff (!rst_n) free_wait_reg[s] < 4'd6)
+    else $error("%m: slot %0d kept after its record, tlast and loads", s);
+
+    a_release_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(hold_wait_reg[s]) <= RELEASE_LIMIT)
+    else $error("%m: slot %0d kept more than %0d cycles after its record and tlast", s, RELEASE_LIMIT);
+  end
 
   a_start_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !live_reg[job_start_slot])
@@ -317,6 +367,7 @@ bind bpb_seq bpb_seq_chk u_bpb_seq_chk (
     .slot_desc_flat   (slot_desc_flat),
     .slot_release     (slot_release),
     .slot_release_idx (slot_release_idx),
+    .abort_cmd        (abort_cmd),
     .job_req          (job_req),
     .job_ack          (job_ack),
     .job_num_hyp      (job_num_hyp),
@@ -343,6 +394,7 @@ bind bpb_seq bpb_seq_chk u_bpb_seq_chk (
     .rec_abort_done   (rec_abort_done),
     .half_state_flat  ({half_state_reg[1], half_state_reg[0]}),
     .half_drop        (half_drop_reg),
+    .load_slot        (ls_slot),
     .rq_head          (rq_head),
     .rq_push          (push),
     .rq_full          (rq_full)

@@ -64,6 +64,8 @@ class Job;
   logic [ `BPB_JD_W-1:0] desc;
   int                    length;
   int                    gap;
+  bit                    hold;
+  bit                    slow;
 
   int                    slot = -1;
   int                    start_time = -1;
@@ -112,6 +114,7 @@ class AbortCmd;
   int time_issued;
   int ctx;
   int step_end;
+  bit aborted_seen;
   Job candidates[$];
 endclass
 
@@ -123,6 +126,9 @@ module tb_seq;
   localparam int TIMEOUT_CYCLES = 2_000_000;
   localparam int STALL_CYCLES = 40_000;
   localparam int ABORT_LIMIT = 64;
+  localparam int ABORT_DONE_WAIT = 3;
+  localparam int SLOW_STEP = 40;
+  localparam int STAGE_CYCLES = 5000;
 
   localparam int H_FREE = 0;
   localparam int H_PREP = 1;
@@ -326,7 +332,9 @@ module tb_seq;
   int      records_seen = 0;
   int      last_record_time = 0;
   int      status_count[8];
-  int      abort_done_pulses = 0;
+  int      abort_done_times[$];
+  int      commands_without_records = 0;
+  int      cover_finished = 0;
   int      max_abort_latency = 0;
   int      max_abort_ready_cycles = 0;
   int      commands_with_records = 0;
@@ -345,6 +353,23 @@ module tb_seq;
   int      cover_store_drop = 0;
   int      cover_ties = 0;
   int      dec_aborts_seen = 0;
+
+  // Directed cases ahead of the random plan
+  int      stage = 0;
+  int      stage_start = 0;
+  int      job_limit = NUM_JOBS;
+  int      directed_count = 0;
+  bit      tready_hold = 1'b0;
+  int      idle_abort_id = -1;
+  int      quick_abort_id = -1;
+  int      late_abort_id = -1;
+  int      late_abort_time = -1;
+  bit      turn_race_reached = 1'b0;
+  Job      waiting_long[2];
+  Job      waiting_short[2];
+  Job      turn_race[2];
+  Job      repeat_jobs[4];
+  Job      tie_job;
 
   // Failure report
   task automatic fail(string message);
@@ -431,7 +456,6 @@ module tb_seq;
     int accept_percent;
     int metric_span;
     int pick;
-    bit unique_desc;
     j = new();
     j.id = index;
     if (prng.chance(35)) begin
@@ -472,6 +496,13 @@ module tb_seq;
     j.decide_pass = deciding_pass(j);
     j.length = j.malformed ? (prng.chance(20) ? 0 : prng.range(0, 150)) : prng.range(20, 140);
     j.gap = prng.chance(40) ? 0 : prng.range(1, 40);
+    describe(j);
+    return j;
+  endfunction
+
+  // Random descriptor fields, distinct from every job still in flight
+  function automatic void describe(Job j);
+    bit unique_desc;
     unique_desc = 1'b0;
     while (!unique_desc) begin
       j.desc = '0;
@@ -492,6 +523,32 @@ module tb_seq;
         if (!jobs[k].has_record() && jobs[k].desc == j.desc) unique_desc = 1'b0;
       end
     end
+  endfunction
+
+  // A one-pass job of a directed case
+  function automatic Job directed_job(int ctx, bit malformed, int length, int gap, bit slow);
+    Job j;
+    PassPlan p;
+    j = new();
+    j.id = directed_count++;
+    j.ctx = ctx;
+    j.tag = next_tag[ctx];
+    next_tag[ctx] = (next_tag[ctx] + 1) % 512;
+    j.gen = ctx_gen[ctx];
+    j.cell_id = prng.range(0, `BPB_CELL_MAX);
+    j.malformed = malformed;
+    j.num_hyp = 1;
+    p = new();
+    p.nu = prng.range(0, 7);
+    p.accept = prng.chance(50);
+    p.metric = prng.range(0, `BPB_PM_MAX);
+    p.fields = `BPB_RES_W'({prng.word(), prng.word(), prng.word()});
+    j.passes.push_back(p);
+    j.decide_pass = 0;
+    j.length = length;
+    j.gap = gap;
+    j.slow = slow;
+    describe(j);
     return j;
   endfunction
 
@@ -513,16 +570,149 @@ module tb_seq;
 
   // Phase settings by progress through the plan
   task automatic set_phase();
-    if (job_count < 110) begin
+    if (job_count < directed_count + 110) begin
       abort_period   = 0;
       tready_percent = 90;
-    end else if (job_count < 230) begin
+    end else if (job_count < directed_count + 230) begin
       abort_period   = 300;
       tready_percent = 60;
     end else begin
       abort_period   = 200;
       tready_percent = 100;
     end
+  endtask
+
+  // Directed cases
+  // Each stage waits for a state of the stand-ins, then writes its abort or
+  // lets the next directed job stream. The random plan starts after the last.
+  function automatic bit finished(Job j);
+    return j.has_record() && slot_job[j.slot] != j;
+  endfunction
+
+  function automatic bit streamed(Job j, int margin);
+    return j.start_time >= 0 && stream_job != j && j.end_time < now - margin;
+  endfunction
+
+  // The job's load is over, so the load side is free for the next turn.
+  function automatic bit loaded(Job j, int margin);
+    return load_job == j && load_started < 0 && now > last_load_done_time + margin;
+  endfunction
+
+  task automatic directed_abort(int ctx);
+    abort_cmd = 1'b1;
+    abort_ctx = `BPB_CTX_W'(ctx);
+  endtask
+
+  task automatic next_stage();
+    stage++;
+    stage_start = now;
+  endtask
+
+  task automatic directed_step();
+    if (stage < 13 && now - stage_start > STAGE_CYCLES) fail($sformatf("directed stage %0d stuck", stage));
+    case (stage)
+      // A malformed job that has had its turn waits behind the decoding job of
+      // its context, first a long one, then a short one.
+      0, 2: begin
+        Job first;
+        Job second;
+        first  = (stage == 0) ? waiting_long[0] : waiting_short[0];
+        second = (stage == 0) ? waiting_long[1] : waiting_short[1];
+        if (streamed(second, 3) && loaded(first, 3)) begin
+          if (first.decide_time >= 0) fail($sformatf("directed stage %0d: %s decided too early", stage, job_name(first)));
+          directed_abort(first.ctx);
+          next_stage();
+        end
+      end
+      1: begin
+        if (finished(waiting_long[0]) && finished(waiting_long[1])) begin
+          waiting_short[0].hold = 1'b0;
+          next_stage();
+        end
+      end
+      3: begin
+        if (finished(waiting_short[0]) && finished(waiting_short[1])) begin
+          turn_race[0].hold = 1'b0;
+          next_stage();
+        end
+      end
+      // The abort reaches the malformed job in the cycle of its turn.
+      4: begin
+        if (job_end && stream_job == turn_race[1]) begin
+          turn_race_reached = loaded(turn_race[0], 0) && turn_race[0].decide_time < 0;
+          directed_abort(turn_race[0].ctx);
+          next_stage();
+        end
+      end
+      // Abort of a context with no job
+      5: begin
+        if (finished(turn_race[0]) && finished(turn_race[1]) && !scd_busy && results.size() == 0) begin
+          idle_abort_id = commands.size();
+          directed_abort(6);
+          next_stage();
+        end
+      end
+      6: begin
+        if (now >= stage_start + 8) begin
+          repeat_jobs[0].hold = 1'b0;
+          next_stage();
+        end
+      end
+      // Four aborts of one context while the records wait. The second comes
+      // while the first's ABORTED records are still being queued, and it and
+      // the fourth find only ended jobs.
+      7: begin
+        if (stream_job == repeat_jobs[2] && now >= repeat_jobs[2].start_time + 10) begin
+          if (repeat_jobs[0].decide_time >= 0) fail($sformatf("directed stage 7: %s decided too early", job_name(repeat_jobs[0])));
+          directed_abort(repeat_jobs[0].ctx);
+          tready_hold = 1'b1;
+          next_stage();
+        end
+      end
+      8: begin
+        if (now == stage_start + 2) begin
+          quick_abort_id = commands.size();
+          directed_abort(repeat_jobs[0].ctx);
+          repeat_jobs[3].hold = 1'b0;
+          next_stage();
+        end
+      end
+      9: begin
+        if (stream_job == repeat_jobs[3] && now >= repeat_jobs[3].start_time + 10) begin
+          directed_abort(repeat_jobs[3].ctx);
+          next_stage();
+        end
+      end
+      10: begin
+        if (now >= stage_start + 6) begin
+          late_abort_id = commands.size();
+          late_abort_time = now;
+          directed_abort(repeat_jobs[3].ctx);
+          next_stage();
+        end
+      end
+      11: begin
+        if (now >= stage_start + 12) begin
+          tready_hold = 1'b0;
+          next_stage();
+        end
+      end
+      12: begin
+        bit all_finished;
+        all_finished = 1'b1;
+        foreach (repeat_jobs[i]) all_finished &= finished(repeat_jobs[i]);
+        if (all_finished) begin
+          foreach (planned[i]) begin
+            if (planned[i].hold) begin
+              planned[i].hold = 1'b0;
+              break;
+            end
+          end
+          next_stage();
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // Stimulus of one cycle
@@ -555,7 +745,7 @@ module tb_seq;
       job_end_malformed = stream_job.malformed;
     end
     if ((stream_job == null || stream_job.end_time == now) && planned.size() > 0 &&
-        now >= stream_idle_until && free_slot() >= 0 && job_count < NUM_JOBS) begin
+        !planned[0].hold && now >= stream_idle_until && free_slot() >= 0 && job_count < job_limit) begin
       // A new first beat follows the previous tlast by at least one cycle.
       if (stream_job == null) begin
         slot = free_slot();
@@ -650,8 +840,9 @@ module tb_seq;
       abort_cmd = 1'b1;
     end
 
+    directed_step();
 
-    m_axis_tready = prng.chance(tready_percent);
+    m_axis_tready = prng.chance(tready_percent) && !tready_hold;
   endtask
 
   // Bookkeeping of an abort issued in this cycle
@@ -670,10 +861,11 @@ module tb_seq;
       if (j.ctx != int'(abort_ctx) || j.start_time > now) continue;
       if (!j.has_record()) j.expedite_ok = 1'b1;
       if (j.has_record() || j.abort_id >= 0) continue;
-      if (j.decide_time >= 0 && j.decide_time < now) continue;
+      // A job whose ending is already fixed keeps its record only when that
+      // record is queued, which is not visible here.
       j.abort_id = cmd.id;
       j.abort_time = now;
-      j.abort_certain = !(j.malformed || j.decide_time == now);
+      j.abort_certain = !((j.decide_time >= 0 && j.decide_time <= now) || (j.malformed && j.end_time < now));
       cmd.candidates.push_back(j);
       if (j.start_time == now) cover_same_cycle++;
       else if (j.end_time >= now) cover_streaming++;
@@ -728,6 +920,21 @@ module tb_seq;
       fail($sformatf("%s: record %h, expected %h", job_name(j), rec, expect_normal));
     end
 
+    // Once a command has sent an ABORTED record, the rest of its jobs are
+    // not queued yet, so they end ABORTED too.
+    if (j.abort_id >= 0) begin
+      if (commands[j.abort_id].aborted_seen && rec !== expect_aborted) begin
+        fail($sformatf("%s: record %h after an ABORTED record of its command, expected ABORTED %h",
+                       job_name(j), rec, expect_aborted));
+      end
+      if (rec === expect_aborted) begin
+        commands[j.abort_id].aborted_seen = 1'b1;
+        if ((j.decide_time >= 0 && j.decide_time < j.abort_time) || (j.malformed && j.end_time < j.abort_time)) begin
+          cover_finished++;
+        end
+      end
+    end
+
     // Records of other contexts overtake only after an abort of this one.
     foreach (jobs[k]) begin
       if (jobs[k] == j) break;
@@ -779,9 +986,8 @@ module tb_seq;
 
     // Record handshake
     if (rec_fire !== (m_axis_tvalid && m_axis_tready)) fail("rec_fire is not the m_axis handshake");
-    if (rec_abort_done && !rec_fire) fail("rec_abort_done without a handshake");
     if (m_axis_tvalid && m_axis_tready) take_record();
-    if (rec_abort_done) abort_done_pulses++;
+    if (rec_abort_done) abort_done_times.push_back(now);
 
     // Slot release
     if (slot_release) begin
@@ -1002,7 +1208,8 @@ module tb_seq;
           scd_end_now = 1'b1;
         end else begin
           scd_steps_left--;
-          scd_step_end = now + prng.range(1, prng.chance(10) ? 120 : 25);
+          if (half_job[scd_half].slow) scd_step_end = now + SLOW_STEP;
+          else scd_step_end = now + prng.range(1, prng.chance(10) ? 120 : 25);
         end
       end
       if (dec_abort) scd_abort_pending = 1'b1;
@@ -1011,6 +1218,10 @@ module tb_seq;
       scd_abort_pending = 1'b0;
       scd_steps_left = prng.range(1, 8);
       scd_step_end = now + prng.range(1, 25);
+      if (half_job[scd_half].slow) begin
+        scd_steps_left = 8;
+        scd_step_end = now + SLOW_STEP;
+      end
     end
 
     if (res_now_valid) begin
@@ -1023,7 +1234,7 @@ module tb_seq;
 
   // Every job has its one record and the block is idle
   function automatic bit all_done();
-    if (job_count < NUM_JOBS || stream_job != null) return 1'b0;
+    if (job_count < job_limit || stream_job != null) return 1'b0;
     foreach (jobs[k]) begin
       if (!jobs[k].has_record()) return 1'b0;
     end
@@ -1033,30 +1244,46 @@ module tb_seq;
     return results.size() == 0 && !scd_busy && load_done_at < 0;
   endfunction
 
-  // Abort deadlines and the abort-done pulses
+  // rec_abort_done pulse in the cycles after the write of an abort that ended
+  // no job, the first one that no other command owns if there is one, or -1
+  function automatic int pulse_after(AbortCmd cmd, const ref bit owned[int]);
+    int shared;
+    shared = -1;
+    foreach (abort_done_times[p]) begin
+      if (abort_done_times[p] > cmd.time_issued && abort_done_times[p] <= cmd.time_issued + ABORT_DONE_WAIT) begin
+        if (!owned.exists(abort_done_times[p])) return abort_done_times[p];
+        if (shared < 0) shared = abort_done_times[p];
+      end
+    end
+    return shared;
+  endfunction
+
+  // Last ABORTED record of a command, or null
+  function automatic Job last_aborted(AbortCmd cmd);
+    Job last;
+    last = null;
+    foreach (cmd.candidates[i]) begin
+      if (cmd.candidates[i].record[`BPB_REC_STATUS] == `BPB_ST_ABORTED) last = cmd.candidates[i];
+    end
+    return last;
+  endfunction
+
+  // Abort deadlines and the abort-done pulses. A command that ended jobs owns
+  // the pulse of its last ABORTED record, and one that ended none owns a pulse
+  // just after its write. Two of them can share a cycle.
   task automatic check_commands();
-    int pulses_expected;
-    pulses_expected = 0;
+    bit owned[int];
     foreach (commands[k]) begin
       AbortCmd cmd;
       Job last;
       int base;
       int ready_cycles;
       cmd = commands[k];
-      last = null;
-      foreach (cmd.candidates[i]) begin
-        if (cmd.candidates[i].record[`BPB_REC_STATUS] == `BPB_ST_ABORTED) last = cmd.candidates[i];
-      end
-      foreach (cmd.candidates[i]) begin
-        if (cmd.candidates[i] != last && cmd.candidates[i].record_abort_done) begin
-          fail($sformatf("rec_abort_done on %s, which is not the last ABORTED record of its command",
-                         job_name(cmd.candidates[i])));
-        end
-      end
+      last = last_aborted(cmd);
       if (last == null) continue;
-      pulses_expected++;
       commands_with_records++;
       if (!last.record_abort_done) fail($sformatf("no rec_abort_done with the last ABORTED record (%s)", job_name(last)));
+      owned[last.record_time] = 1'b1;
       base = (cmd.step_end > cmd.time_issued) ? cmd.step_end : cmd.time_issued;
       ready_cycles = (last.record_time > base) ? ready_cum[last.record_time] - ready_cum[base] : 0;
       if (ready_cycles > ABORT_LIMIT) begin
@@ -1066,12 +1293,63 @@ module tb_seq;
       if (ready_cycles > max_abort_ready_cycles) max_abort_ready_cycles = ready_cycles;
       if (last.record_time - cmd.time_issued > max_abort_latency) max_abort_latency = last.record_time - cmd.time_issued;
     end
-    if (pulses_expected != abort_done_pulses) begin
-      fail($sformatf("%0d rec_abort_done pulses, expected %0d", abort_done_pulses, pulses_expected));
+    foreach (commands[k]) begin
+      int pulse;
+      if (last_aborted(commands[k]) != null) continue;
+      pulse = pulse_after(commands[k], owned);
+      if (pulse < 0) begin
+        fail($sformatf("abort of context %0d at cycle %0d ended no job and raised no rec_abort_done",
+                       commands[k].ctx, commands[k].time_issued));
+      end
+      owned[pulse] = 1'b1;
+      commands_without_records++;
+    end
+    foreach (abort_done_times[p]) begin
+      if (!owned.exists(abort_done_times[p])) begin
+        fail($sformatf("rec_abort_done at cycle %0d belongs to no abort command", abort_done_times[p]));
+      end
     end
   endtask
 
+  // Outcome of the directed cases
+  task automatic expect_aborted(Job j, bit last);
+    if (j.record[`BPB_REC_STATUS] != `BPB_ST_ABORTED) begin
+      fail($sformatf("directed: %s ended with status %0d, expected ABORTED", job_name(j), j.record[`BPB_REC_STATUS]));
+    end
+    if (j.record_abort_done != last) begin
+      fail($sformatf("directed: %s rec_abort_done %0b with its record, expected %0b", job_name(j),
+                     j.record_abort_done, last));
+    end
+  endtask
+
+  task automatic check_directed();
+    bit none[int];
+    int pulse;
+    for (int i = 0; i < 2; i++) begin
+      expect_aborted(waiting_long[i], i == 1);
+      expect_aborted(waiting_short[i], i == 1);
+      expect_aborted(turn_race[i], i == 1);
+    end
+    foreach (repeat_jobs[i]) expect_aborted(repeat_jobs[i], i >= 2);
+    if (!turn_race_reached) fail("directed: the first job's load was not over when the malformed job ended");
+    if (repeat_jobs[0].record_time <= late_abort_time + ABORT_DONE_WAIT) begin
+      fail("directed: the records had left before the last abort");
+    end
+    pulse = pulse_after(commands[idle_abort_id], none);
+    if (pulse < 0) fail("directed: no rec_abort_done for the abort of an idle context");
+    foreach (commands[k]) begin
+      if ((k == quick_abort_id || k == late_abort_id) && commands[k].candidates.size() != 0) begin
+        fail($sformatf("directed: abort command %0d found jobs that no earlier abort had ended", k));
+      end
+    end
+    pulse = pulse_after(commands[quick_abort_id], none);
+    if (pulse < 0) fail("directed: no rec_abort_done for the abort right after another");
+    pulse = pulse_after(commands[late_abort_id], none);
+    if (pulse < 0) fail("directed: no rec_abort_done for an abort that found only ended jobs");
+  endtask
+
   initial begin : run
+    PassPlan tie_pass;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     prng = new(longint'(seed));
@@ -1097,7 +1375,41 @@ module tb_seq;
       half_freed_at[h] = -1;
     end
     ready_cum.push_back(0);
-    for (int i = 0; i < NUM_JOBS; i++) planned.push_back(plan_job(i));
+
+    // Directed jobs, all of context 3, then the random plan
+    waiting_long[0]  = directed_job(3, 1'b0, 107, 0, 1'b1);
+    waiting_long[1]  = directed_job(3, 1'b1, 111, 0, 1'b0);
+    waiting_short[0] = directed_job(3, 1'b0, 107, 0, 1'b1);
+    waiting_short[1] = directed_job(3, 1'b1, 74, 0, 1'b0);
+    turn_race[0]     = directed_job(3, 1'b0, 107, 90, 1'b1);
+    turn_race[1]     = directed_job(3, 1'b1, 75, 0, 1'b0);
+    foreach (repeat_jobs[i]) repeat_jobs[i] = directed_job(3, 1'b0, 107, 0, i == 0);
+
+    // Exhaustive search with two accepted passes of equal metric, so a tie
+    // comes up on every seed
+    tie_job = directed_job(5, 1'b0, 107, 0, 1'b0);
+    tie_job.search = 1'b1;
+    tie_job.passes[0].accept = 1'b1;
+    tie_pass = new tie_job.passes[0];
+    tie_pass.fields = ~tie_pass.fields;
+    tie_job.passes.push_back(tie_pass);
+    tie_job.num_hyp = 2;
+    tie_job.decide_pass = deciding_pass(tie_job);
+    describe(tie_job);
+    waiting_short[0].hold = 1'b1;
+    turn_race[0].hold = 1'b1;
+    repeat_jobs[0].hold = 1'b1;
+    repeat_jobs[3].hold = 1'b1;
+    for (int i = 0; i < 2; i++) planned.push_back(waiting_long[i]);
+    for (int i = 0; i < 2; i++) planned.push_back(waiting_short[i]);
+    for (int i = 0; i < 2; i++) planned.push_back(turn_race[i]);
+    foreach (repeat_jobs[i]) planned.push_back(repeat_jobs[i]);
+    planned.push_back(tie_job);
+    job_limit = directed_count + NUM_JOBS;
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      planned.push_back(plan_job(directed_count + i));
+      if (i == 0) planned[$].hold = 1'b1;
+    end
 
     // Reset, during which the record stream is idle from the first cycle
     repeat (3) begin
@@ -1130,6 +1442,7 @@ module tb_seq;
       if (m_axis_tvalid || job_req || pass_req || dec_start) fail("activity after the last record");
     end
     check_commands();
+    check_directed();
     for (int h = 0; h < 2; h++) begin
       if (half_state[h] != H_FREE && !(half_state[h] == H_FULL || half_state[h] == H_READY)) begin
         fail($sformatf("half %0d left in state %0d", h, half_state[h]));
@@ -1139,16 +1452,19 @@ module tb_seq;
     $display("tb_seq: %0d jobs, %0d records: DECODED %0d, CRC_FAIL %0d, EXHAUSTED %0d, ABORTED %0d, MALFORMED %0d",
              jobs.size(), records_seen, status_count[`BPB_ST_DECODED], status_count[`BPB_ST_CRC_FAIL],
              status_count[`BPB_ST_EXHAUSTED], status_count[`BPB_ST_ABORTED], status_count[`BPB_ST_MALFORMED]);
-    $display("tb_seq: %0d abort commands, %0d with ABORTED records, last ABORTED record at most %0d cycles after the command, %0d ready cycles after the step end",
-             commands.size(), commands_with_records, max_abort_latency, max_abort_ready_cycles);
+    $display("tb_seq: %0d abort commands, %0d with ABORTED records, %0d with none, last ABORTED record at most %0d cycles after the command, %0d ready cycles after the step end",
+             commands.size(), commands_with_records, commands_without_records, max_abort_latency,
+             max_abort_ready_cycles);
     $display("tb_seq: %0d decodes, decoder idle with a full half %0d to %0d cycles before dec_start",
              gap_count, gap_min, gap_max);
     $display("tb_seq: pass result to dec_start of a pass loaded into the freed half: %0d to %0d cycles",
              res_gap_min, res_gap_max);
     $display("tb_seq: %0d dropped descriptors, %0d dec_abort pulses, %0d cycles", drops_seen, dec_aborts_seen, now);
-    $display("tb_seq: aborted jobs: %0d streaming, %0d started in the abort cycle, %0d waiting, %0d in a result race; %0d dropped store writes; %0d metric ties",
-             cover_streaming, cover_same_cycle, cover_waiting, cover_race, cover_store_drop, cover_ties);
+    $display("tb_seq: aborted jobs: %0d streaming, %0d started in the abort cycle, %0d waiting, %0d finished and waiting, %0d in a result race; %0d dropped store writes; %0d metric ties",
+             cover_streaming, cover_same_cycle, cover_waiting, cover_finished, cover_race, cover_store_drop,
+             cover_ties);
     if (cover_streaming == 0 || cover_same_cycle == 0 || cover_waiting == 0 || dec_aborts_seen == 0 ||
+        cover_finished == 0 || commands_without_records == 0 ||
         cover_race == 0 || cover_store_drop == 0 ||
         drops_seen == 0 || cover_ties == 0 || status_count[`BPB_ST_MALFORMED] == 0 ||
         status_count[`BPB_ST_EXHAUSTED] == 0 || status_count[`BPB_ST_CRC_FAIL] == 0) begin
