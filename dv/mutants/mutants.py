@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs, applied to copies only)."""
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import re
@@ -160,55 +161,60 @@ def draw(args):
     print(f"drew {len(picked)} mutants into {os.path.relpath(TABLE, ROOT)}")
 
 
+def run_one(row, seed, timeout):
+    """Applies one mutant to a copy of rtl/ and dv/ and runs its unit test."""
+    unit = row["test"].replace("unit_", "")
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
+        shutil.rmtree(work, ignore_errors=True)
+        return "line gone"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    build = subprocess.run(
+        ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
+         "-Wno-style", "-O1", "-j", "2", "-f", f"dv/tests/{unit}/files.f",
+         "--top-module", f"tb_{unit}", "-Mdir", "obj", "-o", "Vtb"],
+        cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        result = "no build"
+    else:
+        try:
+            test = subprocess.run([os.path.join(work, "obj", "Vtb"), f"+seed={seed}"],
+                                  cwd=work, capture_output=True, text=True, timeout=timeout)
+            passed = test.returncode == 0 and "TEST PASSED" in test.stdout
+            result = "survived" if passed else "killed"
+        except subprocess.TimeoutExpired:
+            result = "timeout"
+    shutil.rmtree(work, ignore_errors=True)
+    return result
+
+
 def run(args):
     rows = read_table()
-    failures = 0
-    for row in rows:
-        if args.units and row["test"].replace("unit_", "") not in args.units:
-            continue
-        unit = row["test"].replace("unit_", "")
-        work = os.path.join(ROOT, "build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        for folder in ("rtl", "dv"):
-            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-            row["result"] = "line gone"
-            print(f"{row['id']} line gone")
-            continue
-        original = lines[number - 1]
-        lines[number - 1] = original.replace(row["old"], row["new"], 1)
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        build = subprocess.run(
-            ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-             "-Wno-style", "-O1", "-j", str(os.cpu_count()), "-f", f"dv/tests/{unit}/files.f",
-             "--top-module", f"tb_{unit}", "-Mdir", "obj", "-o", "Vtb"],
-            cwd=work, capture_output=True, text=True)
-        if build.returncode != 0:
-            row["result"] = "no build"
-        else:
-            try:
-                test = subprocess.run([os.path.join(work, "obj", "Vtb"), f"+seed={args.seed}"],
-                                      cwd=work, capture_output=True, text=True,
-                                      timeout=args.timeout)
-                passed = test.returncode == 0 and "TEST PASSED" in test.stdout
-                row["result"] = "survived" if passed else "killed"
-            except subprocess.TimeoutExpired:
-                row["result"] = "timeout"
-        if row["result"] in ("survived", "timeout"):
-            failures += 1
-        print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} {row['result']}")
-        shutil.rmtree(work, ignore_errors=True)
+    chosen = [row for row in rows
+              if not args.units or row["test"].replace("unit_", "") in args.units]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, args.seed, args.timeout): row for row in chosen}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            row["result"] = future.result()
+            print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} {row['result']}",
+                  flush=True)
     write_table(rows)
     summary = {}
-    for row in rows:
+    for row in chosen:
         summary[row["result"]] = summary.get(row["result"], 0) + 1
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(summary.items())))
-    return 1 if failures else 0
+    # A survivor or a wall-clock time-out is not a kill
+    return 1 if any(row["result"] in ("survived", "timeout") for row in chosen) else 0
 
 
 def main():
@@ -221,7 +227,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--seed", type=int, default=1)
-    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":
