@@ -472,7 +472,8 @@ metric, the earlier pass winning a tie, and the number of accepted passes.
 Records
 -------
 
-Each record is one 128-bit beat with ``m_axis_tlast`` high.
+Each record is one 128-bit beat with ``m_axis_tlast`` high. While
+``m_axis_tvalid`` is low, ``m_axis_tdata`` is zero.
 
 =========  ====================  ======================================================
 Bits       Field                 Value

@@ -126,6 +126,12 @@ module bpb_scd_chk (
       leaf_valid && leaf_info |-> leaf_info_idx < `BPB_K)
   else $error("%m: leaf_info_idx %0d out of range", leaf_info_idx);
 
+  // Leaf fields hold from one leaf to the next
+  a_leaf_fields_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !leaf_valid && !aborted && !$past(aborted) |-> $stable({leaf_info, leaf_info_idx}))
+  else $error("%m: leaf fields changed between leaves");
+
   a_sums_known :
   assert property (@(posedge clk) disable iff (!rst_n) r0_valid |-> !$isunknown(r0_sum_flat))
   else $error("%m: unknown rate-0 sums");

@@ -181,6 +181,10 @@ module bpb_seq_chk (
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata))
   else $error("%m: record changed or withdrawn while waiting");
 
+  a_tdata_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid |-> m_axis_tdata == '0)
+  else $error("%m: m_axis_tdata not zero while m_axis_tvalid is low");
+
   a_tlast :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tlast)
   else $error("%m: tlast low on a record");
