@@ -200,7 +200,8 @@ def run_one(row, seed, timeout):
 def run(args):
     rows = read_table()
     chosen = [row for row in rows
-              if not args.units or row["test"].replace("unit_", "") in args.units]
+              if (not args.units or row["test"].replace("unit_", "") in args.units) and
+              (not args.ids or row["id"] in args.ids)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, args.seed, args.timeout): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
@@ -229,6 +230,7 @@ def main():
     run_parser.add_argument("--seed", type=int, default=1)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--ids", nargs="*")
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":

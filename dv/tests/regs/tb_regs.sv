@@ -1972,6 +1972,32 @@ module tb_regs;
         bus.rst_n = 1'b1;
       end
     join
+    // More reads held through a one-cycle reset, each returning its reset value
+    start_job(6, 12);
+    fork
+      apb.read_expect(`BPB_REG_CNT_ACCEPT, 32'h0, "CNT_ACCEPTED read through a reset");
+      begin
+        bus.rst_n = 1'b0;
+        @(negedge clk);
+        bus.rst_n = 1'b1;
+      end
+    join
+    fork
+      apb.read_expect(`BPB_REG_VERSION, `BPB_VERSION_VALUE, "VERSION read through a reset");
+      begin
+        bus.rst_n = 1'b0;
+        @(negedge clk);
+        bus.rst_n = 1'b1;
+      end
+    join
+    fork
+      apb.read_expect(ctx_addr(5, `BPB_CTX_ACT_CFG), RESET_CFG, "ACT_CFG read through a reset");
+      begin
+        bus.rst_n = 1'b0;
+        @(negedge clk);
+        bus.rst_n = 1'b1;
+      end
+    join
     if (first_cycles_after_reset < 3) fail("fewer than three accesses in a first cycle after reset");
   endtask
 
