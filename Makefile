@@ -130,3 +130,5 @@ summary:
 
 clean:
 	rm -rf $(BUILD)
+
+include dv/coverage.mk
