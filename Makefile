@@ -40,7 +40,7 @@ KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_is
 
 RESULTS := $(BUILD)/results
 
-.PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary
+.PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary mutants
 
 all: lint test elab
 
@@ -101,6 +101,13 @@ test-py:
 	  echo "PASS py_tx" | tee $(RESULTS)/py_tx.result; \
 	else tail -n 20 $(RESULTS)/py_tx.log; echo "FAIL py_tx" | tee $(RESULTS)/py_tx.result; fi
 
+# Deliberate one-line RTL faults of dv/mutants/table.tsv, each against its unit test
+mutants:
+	@mkdir -p $(RESULTS)
+	-@python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+	@if [ -s $(BUILD)/mutants/results.txt ]; then cp $(BUILD)/mutants/results.txt $(RESULTS)/mutants.result; \
+	else echo "FAIL mutants no results" > $(RESULTS)/mutants.result; fi
+
 test:
 	@rm -rf $(RESULTS)
 	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim
@@ -119,6 +126,8 @@ ci:
 	$(call check,lint,lint)
 	$(call check,elab,elab)
 	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim
+	$(call check,coverage,coverage)
+	-@$(MAKE) --no-print-directory mutants
 	@$(MAKE) --no-print-directory summary
 
 summary:

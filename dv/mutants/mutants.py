@@ -209,7 +209,16 @@ def run(args):
             row["result"] = future.result()
             print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} {row['result']}",
                   flush=True)
-    write_table(rows)
+    if args.update:
+        write_table(rows)
+    os.makedirs(os.path.join(ROOT, "build", "mutants"), exist_ok=True)
+    with open(os.path.join(ROOT, "build", "mutants", "results.txt"), "w") as handle:
+        for row in chosen:
+            # A row that no longer builds or whose line is gone leaves the table
+            if row["result"] in ("no build", "line gone"):
+                continue
+            verdict = "PASS" if row["result"] == "killed" else "FAIL"
+            handle.write(f"{verdict} mutant_{row['id']} {row['result']}\n")
     summary = {}
     for row in chosen:
         summary[row["result"]] = summary.get(row["result"], 0) + 1
@@ -231,6 +240,8 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--update", action="store_true",
+                            help="write the results into the table")
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":
