@@ -33,7 +33,11 @@ TOP_TESTS := \
   unconfigured:+test=unconfigured \
   combine:+test=combine \
   regs:+test=regs \
-  errors:+test=errors
+  errors:+test=errors \
+  cfg_combine:+test=cases_cfg+cases=dv/tests/cases/combine.txt \
+  cfg_hypothesis_crc:+test=cases_cfg+cases=dv/tests/cases/hypothesis_crc.txt \
+  cfg_lmax64:+test=cases_cfg+cases=dv/tests/cases/lmax64.txt \
+  cfg_gap513:+test=cases_cfg+cases=dv/tests/cases/gap513.txt
 
 # Tests that fail today, each with its reason in dv/known_issues.txt
 KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')
@@ -141,3 +145,4 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/coverage.mk
+include dv/bler.mk

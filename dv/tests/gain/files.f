@@ -1,0 +1,3 @@
++incdir+rtl
+dv/model/bpb_model_pkg.sv
+dv/tests/gain/tb_gain.sv
