@@ -37,7 +37,14 @@ TOP_TESTS := \
   cfg_combine:+test=cases_cfg+cases=dv/tests/cases/combine.txt \
   cfg_hypothesis_crc:+test=cases_cfg+cases=dv/tests/cases/hypothesis_crc.txt \
   cfg_lmax64:+test=cases_cfg+cases=dv/tests/cases/lmax64.txt \
-  cfg_gap513:+test=cases_cfg+cases=dv/tests/cases/gap513.txt
+  cfg_gap513:+test=cases_cfg+cases=dv/tests/cases/gap513.txt \
+  commit_beat:+test=commit_beat \
+  commit16:+test=commit16 \
+  flush_marked:+test=flush_marked \
+  abort_beat:+test=abort_beat \
+  reset_mid:+test=reset_mid \
+  meet:+test=meet \
+  retarget:+test=retarget+jobs=400
 
 # Tests that fail today, each with its reason in dv/known_issues.txt
 KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')
@@ -82,9 +89,14 @@ test-unit: $(addprefix unit-,$(UNIT_TESTS))
 unit-%: $(BUILD)/vl/%/Vtb
 	$(call run_test,unit_$*,$(BUILD)/vl/$*/Vtb,)
 
+# One top-level test as its own recipe lines: $(call run_top,<name>:<plusargs>)
+define run_top
+$(call run_test,top_$(firstword $(subst :, ,$(1))),$(BUILD)/vl/top/Vtb,$(word 2,$(subst :, ,$(1))))
+
+endef
+
 test-top: $(BUILD)/vl/top/Vtb
-	$(foreach t,$(TOP_TESTS),$(call run_test,top_$(firstword $(subst :, ,$(t))),$(BUILD)/vl/top/Vtb,$(word 2,$(subst :, ,$(t))))
-	)
+	$(foreach t,$(TOP_TESTS),$(call run_top,$(t)))
 
 # Top-level smoke and unit tests again in the team simulator
 test-sim:

@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before any RTL was written, by working concrete cases
 through it. Each row below is a case that broke the plan, the fix that went
 into the specification, and the test or run that covers it. A row whose test
-is not yet written says so in the last column, and is listed in the README's
-known issues.
+is not yet written says so in the last column.
 
 Plan review
 -----------
@@ -30,7 +29,7 @@ Plan review
        clears the store at once when the context is idle, or marks the next
        accepted job, which clears it at its turn in the load order, loaded or
        not. The generation check stays as a second guard.
-     - not yet written (combining tests)
+     - top-level tests ``commit16`` and ``flush_marked``
    * - R2
      - Pass 3 decodes while pass 4, or another context's first pass, loads.
        If the decoder read the known bits and scrambling words from bpb_mask's
@@ -46,14 +45,14 @@ Plan review
      - high
      - The streaming job's ABORTED record is queued at once. bpb_ingest drains
        the rest of the job without checks and without a second ending.
-     - not yet written (abort tests)
+     - top-level test ``abort_beat`` (worst deadline 4 cycles over 48 commands)
    * - R4
      - With an 8-bit tag, a context silent for 257 periods matches stored slots
        514 to 518 frames old and combines them with wrong masks.
      - high
      - The tag is the period count modulo 512, so equal tags are whole SFN
        cycles apart. tuser is 12 bits.
-     - not yet written (combining tests)
+     - case file ``gap513.txt`` (top-level test ``cfg_gap513``)
    * - R5
      - Soft bits 0 and 512 of −32 with scrambling bits 1 become +32 each and
        their sum +64 wraps in a 7-bit store.
@@ -67,7 +66,7 @@ Plan review
      - medium
      - A commit is checked and applied at its write. The job keeps its
        first-beat snapshot.
-     - not yet written (reconfiguration tests)
+     - top-level test ``commit_beat``
    * - R7
      - A size-2 rate-0 node with inputs −100 and −90 costs 127 leaf by leaf
        but 190 by the node rule, so a model and RTL written from different
@@ -84,8 +83,9 @@ Plan review
      - A known bit at a scrambled position is frozen only when v is fixed.
        Otherwise bpb_post checks it after descrambling, so known bits never
        add passes.
-     - top-level test ``known_b2b`` (no extra passes). The contradicting-bit
-       test is not yet written.
+     - top-level test ``known_b2b`` (no extra passes) and the known-bit reject
+       cases of the unit test of bpb_post. No top-level test makes a decoded
+       payload contradict an unfrozen known bit yet.
    * - R9
      - The job-buffer banks were planned as 48-bit two-port macros, which the
        PDK does not have.
@@ -120,7 +120,8 @@ Second review
      - A known SFN describes the first job after the commit and is advanced
        by two per tag for later jobs, bits whose carry is unknown becoming
        unknown (interface specification, Known bits and the SFN).
-     - not yet written (combining tests)
+     - top-level test ``combine`` and case file ``combine.txt`` (known SFN bits
+       with depth 2 to 4)
    * - S2
      - A job for a context never committed has an empty nu set, so no pass,
        no ending, and a slot that never frees, until all slots are held.
@@ -135,7 +136,7 @@ Second review
      - The marked job clears the store when it reaches its turn in the load
        order, before any later job of the context loads, whether it loads or
        not. An abort that ends a marked job clears at once.
-     - not yet written (combining tests)
+     - top-level test ``flush_marked``
    * - S4
      - An abort after 30 of 64 words of a store write leaves a slot that mixes
        two periods, and whether a later job uses it depends on cycles a model
@@ -143,4 +144,4 @@ Second review
      - medium
      - The slot's valid bit falls before the first word and rises after the
        last. An abort invalidates slot (tag mod 4) of every job it ends.
-     - not yet written (abort tests)
+     - top-level test ``abort_beat``

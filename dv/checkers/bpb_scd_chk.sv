@@ -129,7 +129,7 @@ module bpb_scd_chk (
   // Leaf fields hold from one leaf to the next
   a_leaf_fields_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !leaf_valid && !aborted && !$past(aborted) |-> $stable({leaf_info, leaf_info_idx}))
+      $past(rst_n) && !leaf_valid && !aborted && !$past(aborted) |-> $stable({leaf_info, leaf_info_idx}))
   else $error("%m: leaf fields changed between leaves");
 
   a_sums_known :

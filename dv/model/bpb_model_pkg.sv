@@ -878,6 +878,9 @@ package bpb_model_pkg;
     longint accept_cycle;
     longint tlast_cycle;
 
+    // Earliest cycle the slot can be released (record left and tlast passed)
+    longint release_from;
+
     // Abort bookkeeping
     int abort_id;
     bit must_abort;
@@ -889,9 +892,14 @@ package bpb_model_pkg;
     bpb_rec_t seen;
     longint record_cycle;
 
+    // Span S the prediction used
+    int span;
+
     function new();
-      abort_id   = -1;
-      beat_count = 0;
+      abort_id     = -1;
+      beat_count   = 0;
+      release_from = -1;
+      span         = 0;
     endfunction
 
     function string text();
@@ -1094,6 +1102,7 @@ package bpb_model_pkg;
         end
       end
       last_span = span;
+      job.span  = span;
 
       if (span == 0) begin
         passes = nus.size();
@@ -1245,12 +1254,66 @@ package bpb_model_pkg;
     bit [31:0] prdata;
     bit pslverr;
     bit record;
+    bit m_valid;
+    bit m_ready;
     bpb_rec_t rec;
+    bit dec_busy;
     longint cycle;
+  endclass
+
+  // One abort command: the jobs it may end, its ABORT_DONE window and deadline
+  class bpb_abort_cmd;
+    int id;
+    int ctx;
+    longint write_cycle;
+    int size;
+    int left;
+    int aborted;
+    longint last_aborted_cycle;
+    bit closed;
+    longint close_cycle;
+    bit status_cleared;
+    bit busy_at_write;
+    longint step_end_cycle;
+    bit backpressured;
+
+    function new();
+      last_aborted_cycle = -1;
+      step_end_cycle = -1;
+      close_cycle = -1;
+    endfunction
+
+    // Cycles from the end of the decoder step, or from the write when the
+    // decoder was idle, to the last ABORTED record; -1000000 when not measured
+    function longint deadline_figure();
+      if (aborted == 0 || backpressured || !closed) return -1000000;
+      if (!busy_at_write) return last_aborted_cycle - write_cycle;
+      if (step_end_cycle < 0) return last_aborted_cycle - close_cycle;
+      return last_aborted_cycle - step_end_cycle;
+    endfunction
+  endclass
+
+  // Registers as a read shows them
+  class bpb_reg_image;
+    bpb_cfg_t shadow[NUM_CTX];
+    bpb_cfg_t active[NUM_CTX];
+    int gen[NUM_CTX];
+    bit [7:0] commit_err;
+    bit clear_pending[NUM_CTX];
+    bit pending_unsure[NUM_CTX];
+    bit [3:0] irq_status;
+    bit [3:0] irq_enable;
+    bit [3:0] irq_open;
+    bit [31:0] counters[6];
   endclass
 
   // Whole block: registers, contexts, period stores, job flow
   class bpb_model;
+    // A slot is freed at most this many cycles after its record and tlast
+    localparam int RELEASE_LAG = 72;
+    // Cycles from the write of an abort that ends no job to ABORT_DONE
+    localparam int NO_JOB_LAG = 2;
+
     bpb_decoder dec;
 
     bpb_cfg_t shadow[NUM_CTX];
@@ -1261,12 +1324,16 @@ package bpb_model_pkg;
     int ref_tag[NUM_CTX];
     bit clear_pending[NUM_CTX];
     bit pending_unsure[NUM_CTX];
-    longint last_record_cycle[NUM_CTX];
     bit [3:0] irq_status;
     bit [3:0] irq_enable;
     bit [3:0] irq_unsure;
     bit [31:0] counters[6];
     bpb_store store[NUM_CTX];
+
+    // A read returns the registers as they were in its setup cycle, so the
+    // image after the edge before last answers it
+    bpb_reg_image img_old;
+    bpb_reg_image img_new;
 
     // Jobs in flight per context in acceptance order, and all in flight
     bpb_model_job ctx_jobs[NUM_CTX][$];
@@ -1278,10 +1345,14 @@ package bpb_model_pkg;
     int next_abort;
     bpb_model_job all_jobs[$];
 
-    // Abort commands: jobs they may end and whether one was seen ended
-    int abort_size[int];
-    int abort_left[int];
+    // Jobs that own a slot or may still own one
+    bpb_model_job owners[$];
+
+    // Open abort commands, every command so far, and whether one was seen ended
+    bpb_abort_cmd aborts[int];
+    bpb_abort_cmd abort_log[$];
     bit abort_fired[int];
+    bpb_edge now;
 
     // Ledger
     int accepted;
@@ -1292,6 +1363,8 @@ package bpb_model_pkg;
 
     function new();
       dec = new();
+      img_old = new();
+      img_new = new();
       for (int c = 0; c < NUM_CTX; c++) store[c] = new();
       check_global_order = 1;
       reset();
@@ -1306,7 +1379,6 @@ package bpb_model_pkg;
         ref_tag[c] = 0;
         clear_pending[c] = 0;
         pending_unsure[c] = 0;
-        last_record_cycle[c] = -1;
         store[c].empty();
         ctx_jobs[c].delete();
       end
@@ -1318,9 +1390,24 @@ package bpb_model_pkg;
       streaming   = null;
       slots_owned = 0;
       all_jobs.delete();
-      abort_size.delete();
-      abort_left.delete();
+      owners.delete();
+      aborts.delete();
       abort_fired.delete();
+      capture(img_new);
+      capture(img_old);
+    endfunction
+
+    function void capture(bpb_reg_image img);
+      img.shadow = shadow;
+      img.active = active;
+      img.gen = gen;
+      img.commit_err = commit_err;
+      img.clear_pending = clear_pending;
+      img.pending_unsure = pending_unsure;
+      img.irq_status = irq_status;
+      img.irq_enable = irq_enable;
+      img.irq_open = irq_open();
+      img.counters = counters;
     endfunction
 
     function void error(string text);
@@ -1331,8 +1418,73 @@ package bpb_model_pkg;
       return |(irq_status & irq_enable);
     endfunction
 
+    // Status bits whose value is open: ABORT_DONE while a command's window
+    // is open, or after a clear that met one
+    function bit [3:0] irq_open();
+      bit [3:0] open;
+      open = irq_unsure;
+      foreach (aborts[i])
+      if (!aborts[i].closed && aborts[i].size > 0) open[`BPB_IRQ_ABORT_DONE] = 1;
+      return open;
+    endfunction
+
     function bit irq_known();
-      return ((irq_unsure & irq_enable) == 0);
+      return ((irq_open() & irq_enable) == 0);
+    endfunction
+
+    // Slot of a job at a cycle: 2 owned, 1 possibly owned, 0 free
+    function int slot_state(bpb_model_job job, longint cycle);
+      if (job.release_from < 0 || job.release_from >= cycle) return 2;
+      if (cycle <= job.release_from + longint'(RELEASE_LAG) + 2) return 1;
+      return 0;
+    endfunction
+
+    // Jobs of a context in flight at a cycle, by the slot rule: 2 some job
+    // surely, 1 possibly, 0 none
+    function int ctx_state(int c, longint cycle);
+      int state;
+      state = 0;
+      foreach (owners[i]) begin
+        if (owners[i].ctx != c) continue;
+        if (slot_state(owners[i], cycle) > state) state = slot_state(owners[i], cycle);
+      end
+      return state;
+    endfunction
+
+    // Slots surely and possibly owned as a register read at this edge shows
+    // them, one edge late, with the job accepted in the edge before open
+    function void busy_bounds(input longint cycle, output bit [7:0] sure, output bit [7:0] open,
+                              output int low, output int high);
+      sure = '0;
+      open = '0;
+      low  = 0;
+      high = 0;
+      foreach (owners[i]) begin
+        int state;
+        state = slot_state(owners[i], cycle - 1);
+        if (state == 2 && owners[i].accept_cycle >= cycle - 1) state = 1;
+        if (state == 0) continue;
+        high++;
+        if (state == 2) begin
+          low++;
+          sure[owners[i].ctx] = 1;
+        end else begin
+          open[owners[i].ctx] = 1;
+        end
+      end
+      open &= ~sure;
+    endfunction
+
+    function bit slots_settled(longint cycle);
+      foreach (owners[i]) if (slot_state(owners[i], cycle) != 0) return 0;
+      return 1;
+    endfunction
+
+    function void release_check(bpb_model_job job, longint cycle);
+      if (job.ended && job.tlast_seen && job.release_from < 0) begin
+        job.release_from = cycle;
+        slots_owned--;
+      end
     endfunction
 
     function int jobs_in_flight();
@@ -1353,8 +1505,8 @@ package bpb_model_pkg;
     endfunction
 
     // Register read prediction with a mask of bits that are not predicted
-    function void read_reg(input bit [11:0] addr, output bit [31:0] data, output bit slverr,
-                           output bit [31:0] mask);
+    function void read_reg(input bpb_reg_image img, input bit [11:0] addr, output bit [31:0] data,
+                           output bit slverr, output bit [31:0] mask);
       bit [11:0] a;
       bit [5:0] off;
       int c;
@@ -1365,19 +1517,19 @@ package bpb_model_pkg;
       c = ctx_of(a, off);
       if (c >= 0) begin
         case (off)
-          `BPB_CTX_CFG: data = cfg_word(shadow[c]);
-          `BPB_CTX_NU: data = {24'b0, shadow[c].nu};
-          `BPB_CTX_KMASK: data = shadow[c].kmask;
-          `BPB_CTX_KVAL: data = shadow[c].kval;
+          `BPB_CTX_CFG: data = cfg_word(img.shadow[c]);
+          `BPB_CTX_NU: data = {24'b0, img.shadow[c].nu};
+          `BPB_CTX_KMASK: data = img.shadow[c].kmask;
+          `BPB_CTX_KVAL: data = img.shadow[c].kval;
           `BPB_CTX_CMD: data = '0;
           `BPB_CTX_STATUS: begin
-            data = {22'b0, clear_pending[c], commit_err[c], 4'b0, 4'(gen[c])};
-            if (pending_unsure[c]) mask[9] = 0;
+            data = {22'b0, img.clear_pending[c], img.commit_err[c], 4'b0, 4'(img.gen[c])};
+            if (img.pending_unsure[c]) mask[9] = 0;
           end
-          `BPB_CTX_ACT_CFG: data = cfg_word(active[c]);
-          `BPB_CTX_ACT_NU: data = {24'b0, active[c].nu};
-          `BPB_CTX_ACT_KMASK: data = active[c].kmask;
-          `BPB_CTX_ACT_KVAL: data = active[c].kval;
+          `BPB_CTX_ACT_CFG: data = cfg_word(img.active[c]);
+          `BPB_CTX_ACT_NU: data = {24'b0, img.active[c].nu};
+          `BPB_CTX_ACT_KMASK: data = img.active[c].kmask;
+          `BPB_CTX_ACT_KVAL: data = img.active[c].kval;
           default: slverr = 1;
         endcase
         return;
@@ -1386,23 +1538,27 @@ package bpb_model_pkg;
         `BPB_REG_ID: data = `BPB_ID_VALUE;
         `BPB_REG_VERSION: data = `BPB_VERSION_VALUE;
         `BPB_REG_IRQ_STATUS: begin
-          data = {28'b0, irq_status};
-          mask[3:0] = ~irq_unsure;
+          data = {28'b0, img.irq_status};
+          mask[3:0] = ~img.irq_open;
         end
-        `BPB_REG_IRQ_ENABLE: data = {28'b0, irq_enable};
-        `BPB_REG_COMMIT_ERR: data = {24'b0, commit_err};
+        `BPB_REG_IRQ_ENABLE: data = {28'b0, img.irq_enable};
+        `BPB_REG_COMMIT_ERR: data = {24'b0, img.commit_err};
         `BPB_REG_CNT_CTRL: data = '0;
         `BPB_REG_BUSY: begin
-          for (int i = 0; i < NUM_CTX; i++) data[i] = (ctx_jobs[i].size() > 0);
-          // Slot numbers are free, only their count is predicted
+          bit [7:0] sure, open;
+          int low, high;
+          busy_bounds(now == null ? 0 : now.cycle, sure, open, low, high);
+          data[7:0]  = sure;
+          mask[7:0]  = ~open;
+          // Slot numbers are free, only their count is checked
           mask[11:8] = 4'b0;
         end
-        `BPB_REG_CNT_ACCEPT: data = counters[0];
-        `BPB_REG_CNT_DECODED: data = counters[1];
-        `BPB_REG_CNT_CRCFAIL: data = counters[2];
-        `BPB_REG_CNT_EXHAUST: data = counters[3];
-        `BPB_REG_CNT_ABORTED: data = counters[4];
-        `BPB_REG_CNT_MALFORM: data = counters[5];
+        `BPB_REG_CNT_ACCEPT: data = img.counters[0];
+        `BPB_REG_CNT_DECODED: data = img.counters[1];
+        `BPB_REG_CNT_CRCFAIL: data = img.counters[2];
+        `BPB_REG_CNT_EXHAUST: data = img.counters[3];
+        `BPB_REG_CNT_ABORTED: data = img.counters[4];
+        `BPB_REG_CNT_MALFORM: data = img.counters[5];
         default: slverr = 1;
       endcase
     endfunction
@@ -1427,39 +1583,72 @@ package bpb_model_pkg;
       return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     endfunction
 
-    // Store clear event of a commit or flush. When the context's last record
-    // left in the same edge, the block may still count that job in flight, so
-    // the pending bit is left open. The store ends up empty either way.
+    // Store clear event of a commit or flush. While a slot of the context may
+    // or may not be released yet, the store is emptied now and the next job
+    // may carry the mark; both give the same store, because the jobs left
+    // have no load that can still validate a slot.
     function void clear_event(int c, longint cycle);
-      if (ctx_jobs[c].size() > 0) begin
+      int state;
+      state = ctx_state(c, cycle);
+      if (state == 2) begin
         clear_pending[c] = 1;
       end else begin
         store[c].empty();
-        if (last_record_cycle[c] == cycle) pending_unsure[c] = 1;
+        if (state == 1 && !clear_pending[c]) begin
+          clear_pending[c]  = 1;
+          pending_unsure[c] = 1;
+        end
       end
     endfunction
 
     function void abort(int c, longint cycle);
-      int id, size;
-      id   = next_abort++;
-      size = 0;
+      bpb_abort_cmd cmd;
+      cmd = new();
+      cmd.id = next_abort++;
+      cmd.ctx = c;
+      cmd.write_cycle = cycle;
+      cmd.busy_at_write = (now != null) && now.dec_busy;
       for (int i = 0; i < ctx_jobs[c].size(); i++) begin
         bpb_model_job job;
         job = ctx_jobs[c][i];
-        if (job.abort_id >= 0) begin
-          // Already ended by an earlier command, so ABORT_DONE timing is open
-          irq_unsure[`BPB_IRQ_ABORT_DONE] = 1;
-          continue;
-        end
-        job.abort_id = id;
+        if (job.abort_id >= 0) continue;
+        job.abort_id = cmd.id;
         if (!job.tlast_seen || job.tlast_cycle >= cycle) job.must_abort = 1;
-        size++;
+        cmd.size++;
       end
-      abort_size[id]  = size;
-      abort_left[id]  = size;
-      abort_fired[id] = 0;
+      cmd.left = cmd.size;
+      aborts[cmd.id] = cmd;
+      abort_log.push_back(cmd);
+      abort_fired[cmd.id] = 0;
       if (streaming != null && streaming.ctx == c) stream_checks = 0;
-      if (size == 0) irq_unsure[`BPB_IRQ_ABORT_DONE] = 1;
+    endfunction
+
+    // ABORT_DONE is set when the last ABORTED record of a command leaves, or
+    // NO_JOB_LAG cycles after the write when the command ended no job. With
+    // jobs in flight the ports do not show whether their records were queued
+    // already, so the bit is open until every job of the command has left. A
+    // clear in that window leaves it open until the next clear.
+    function void close_aborts(longint cycle, bit aborted_now[int]);
+      int done[$];
+      foreach (aborts[i]) begin
+        bpb_abort_cmd cmd;
+        cmd = aborts[i];
+        if (cmd.closed || cmd.left > 0) continue;
+        if (cmd.aborted == 0 && cycle < cmd.write_cycle + longint'(NO_JOB_LAG)) continue;
+        cmd.closed = 1;
+        cmd.close_cycle = cycle;
+        irq_status[`BPB_IRQ_ABORT_DONE] = 1;
+        if (aborted_now.exists(cmd.id) || !cmd.status_cleared) begin
+          irq_unsure[`BPB_IRQ_ABORT_DONE] = 0;
+        end else begin
+          irq_unsure[`BPB_IRQ_ABORT_DONE] = 1;
+        end
+        done.push_back(cmd.id);
+      end
+      foreach (done[i]) begin
+        aborts.delete(done[i]);
+        abort_fired.delete(done[i]);
+      end
     endfunction
 
     function void write_reg(bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, longint cycle);
@@ -1502,6 +1691,9 @@ package bpb_model_pkg;
         `BPB_REG_IRQ_STATUS: begin
           irq_status &= ~(wdata[3:0] & m[3:0]);
           irq_unsure &= ~(wdata[3:0] & m[3:0]);
+          if (wdata[`BPB_IRQ_ABORT_DONE] && m[`BPB_IRQ_ABORT_DONE]) begin
+            foreach (aborts[i]) if (!aborts[i].closed) aborts[i].status_cleared = 1;
+          end
         end
         `BPB_REG_IRQ_ENABLE: irq_enable = 4'(merge({28'b0, irq_enable}, wdata, strb));
         `BPB_REG_COMMIT_ERR: commit_err &= ~(wdata[7:0] & m[7:0]);
@@ -1531,6 +1723,7 @@ package bpb_model_pkg;
       pending_unsure[c] = 0;
       ctx_jobs[c].push_back(job);
       all_jobs.push_back(job);
+      owners.push_back(job);
       slots_owned++;
       accepted++;
       return job;
@@ -1560,15 +1753,15 @@ package bpb_model_pkg;
         job.tlast_seen = 1;
         job.tlast_cycle = cycle;
         streaming = null;
-        if (job.ended) slots_owned--;
+        release_check(job, cycle);
       end
     endfunction
 
     // A record left: match it to the oldest job of its context
-    function bpb_model_job record(bpb_rec_t rec, longint cycle, output bit abort_done);
+    function bpb_model_job record(bpb_rec_t rec, longint cycle, output int aborted_cmd);
       int c, status;
       bpb_model_job job;
-      abort_done = 0;
+      aborted_cmd = -1;
       c = int'(rec[`BPB_REC_CTX]);
       status = int'(rec[`BPB_REC_STATUS]);
       if (ctx_jobs[c].size() == 0) begin
@@ -1578,7 +1771,6 @@ package bpb_model_pkg;
         return null;
       end
       job = ctx_jobs[c].pop_front();
-      last_record_cycle[c] = cycle;
       job.ended = 1;
       job.seen = rec;
       job.record_cycle = cycle;
@@ -1640,10 +1832,16 @@ package bpb_model_pkg;
       end
 
       if (job.abort_id >= 0) begin
-        abort_left[job.abort_id]--;
-        abort_done = (abort_left[job.abort_id] == 0 && status == END_ABORTED);
+        bpb_abort_cmd cmd;
+        cmd = aborts[job.abort_id];
+        cmd.left--;
+        if (status == END_ABORTED) begin
+          cmd.aborted++;
+          cmd.last_aborted_cycle = cycle;
+          aborted_cmd = cmd.id;
+        end
       end
-      if (job.tlast_seen) slots_owned--;
+      release_check(job, cycle);
       if (status >= 1 && status <= 5) endings[status] += 1;
       finished.push_back(job);
       return job;
@@ -1652,9 +1850,27 @@ package bpb_model_pkg;
     // One clock edge, in the order the specification gives for requests that meet
     function bpb_model_job step(bpb_edge e);
       bit [31:0] exp_data, mask;
-      bit exp_err, first, abort_done;
-      int status;
+      bit exp_err, first;
+      bit aborted_now[int];
+      int status, aborted_cmd;
       bpb_model_job job;
+      bpb_reg_image older;
+
+      now = e;
+      older = img_old;
+      img_old = img_new;
+      img_new = older;
+      capture(img_new);
+
+      // Decoder step and backpressure of the open abort commands
+      foreach (aborts[i]) begin
+        bpb_abort_cmd cmd;
+        cmd = aborts[i];
+        if (cmd.closed) continue;
+        if (cmd.busy_at_write && cmd.step_end_cycle < 0 && !e.dec_busy)
+          cmd.step_end_cycle = e.cycle;
+        if (e.m_valid && !e.m_ready) cmd.backpressured = 1;
+      end
 
       if (e.apb) begin
         if (e.apb_write) begin
@@ -1668,7 +1884,7 @@ package bpb_model_pkg;
                   exp_err
                   ));
         end else begin
-          read_reg(e.paddr, exp_data, exp_err, mask);
+          read_reg(img_old, e.paddr, exp_data, exp_err, mask);
           if (e.pslverr != exp_err || ((e.prdata ^ exp_data) & mask) != 0)
             error($sformatf(
                   "cycle %0d: read of %03h gave %08h pslverr %0d, expected %08h (mask %08h) pslverr %0d",
@@ -1680,15 +1896,20 @@ package bpb_model_pkg;
                   mask,
                   exp_err
                   ));
-          if ({e.paddr[11:2], 2'b00} == `BPB_REG_BUSY && $countones(e.prdata[11:8]) != slots_owned)
-            error($sformatf(
-                  "cycle %0d: BUSY shows %0d owned slots, expected %0d",
-                  e.cycle,
-                  $countones(
-                      e.prdata[11:8]
-                  ),
-                  slots_owned
-                  ));
+          if ({e.paddr[11:2], 2'b00} == `BPB_REG_BUSY) begin
+            bit [7:0] sure, open;
+            int low, high, shown;
+            busy_bounds(e.cycle, sure, open, low, high);
+            shown = $countones(e.prdata[11:8]);
+            if (shown < low || shown > high)
+              error($sformatf(
+                    "cycle %0d: BUSY shows %0d owned slots, expected %0d to %0d",
+                    e.cycle,
+                    shown,
+                    low,
+                    high
+                    ));
+          end
         end
       end
 
@@ -1701,11 +1922,11 @@ package bpb_model_pkg;
       first = e.beat && (streaming == null);
       if (e.beat) beat(e.tdata, e.tuser, e.tlast, e.cycle);
       job = null;
-      abort_done = 0;
       status = 0;
       if (e.record) begin
-        job = record(e.rec, e.cycle, abort_done);
+        job = record(e.rec, e.cycle, aborted_cmd);
         status = int'(e.rec[`BPB_REC_STATUS]);
+        if (aborted_cmd >= 0) aborted_now[aborted_cmd] = 1;
       end
 
       // Clears of the write come before the increments of the edge
@@ -1715,8 +1936,12 @@ package bpb_model_pkg;
         if (status >= 1 && status <= 5) counters[status] += 1;
         irq_status[`BPB_IRQ_RECORD] = 1;
         if (status == END_MALFORMED) irq_status[`BPB_IRQ_MALFORMED] = 1;
-        if (abort_done) irq_status[`BPB_IRQ_ABORT_DONE] = 1;
       end
+      close_aborts(e.cycle, aborted_now);
+
+      // Jobs whose slot is surely free by now
+      for (int i = owners.size() - 1; i >= 0; i--)
+      if (slot_state(owners[i], e.cycle) == 0) owners.delete(i);
       return job;
     endfunction
   endclass

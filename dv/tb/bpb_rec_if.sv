@@ -48,6 +48,13 @@ interface bpb_rec_if (
     $error("%m: m_axis_tdata unknown on a record");
   end
 
+  a_data_zero_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !tvalid |-> tdata == '0)
+  else begin
+    failures++;
+    $error("%m: m_axis_tdata not zero while m_axis_tvalid is low");
+  end
+
   a_valid_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tvalid && !tready |=> tvalid)
   else begin

@@ -37,6 +37,8 @@ package bpb_tb_pkg;
     // A configuration line of a case file, committed before the jobs after it
     bit is_config;
     bpb_cfg_t cfg;
+    // The model's job once the first beat was accepted
+    bpb_model_job job;
 
     function new();
       inject   = INJ_NONE;
@@ -131,8 +133,19 @@ package bpb_tb_pkg;
           int ctx, cell_id, lmax, lsize, depth, search;
           bit [31:0] nu_set, kmask, kval;
           config_item = new();
-          fields = $sscanf(line, "C %d %d %d %h %d %d %d %h %h", ctx, cell_id, lmax, nu_set,
-                           lsize, depth, search, kmask, kval);
+          fields = $sscanf(
+              line,
+              "C %d %d %d %h %d %d %d %h %h",
+              ctx,
+              cell_id,
+              lmax,
+              nu_set,
+              lsize,
+              depth,
+              search,
+              kmask,
+              kval
+          );
           if (fields != 9 || !(lmax inside {4, 8, 64})) begin
             $display("ERROR: %s:%0d: expected a C line", path, line_no);
             $fclose(fd);
@@ -338,6 +351,8 @@ package bpb_tb_pkg;
   class bpb_rec_sink;
     virtual bpb_rec_if vif;
     int stall_pct;
+    // Set when a test drives m_axis_tready itself
+    bit manual;
 
     function new(virtual bpb_rec_if rec_vif);
       vif = rec_vif;
@@ -346,7 +361,7 @@ package bpb_tb_pkg;
     task run();
       forever begin
         @(vif.drv_cb);
-        vif.drv_cb.tready <= ($urandom_range(99) >= stall_pct);
+        if (!manual) vif.drv_cb.tready <= ($urandom_range(99) >= stall_pct);
       end
     endtask
   endclass
@@ -355,6 +370,16 @@ package bpb_tb_pkg;
   class bpb_ledger_entry;
     bpb_model_job job;
     bpb_job_item  item;
+  endclass
+
+  // A register write as the ports showed it, with the beat of the same edge
+  class bpb_write_note;
+    longint cycle;
+    bit [11:0] addr;
+    int ctx;
+    bit [2:0] cmd;
+    int beat;
+    int stream_ctx;
   endclass
 
   // Ledger of accepted jobs against records and counters
@@ -375,10 +400,14 @@ package bpb_tb_pkg;
     bit post_reset_beat;
     bit post_reset_apb;
     int hits[5][5];
+    bpb_ledger_entry unsampled[$];
+    bpb_write_note write_notes[$];
     int payload_same;
     int payload_other;
     bit verbose;
     bit irq_wrong;
+    bit irq_last;
+    longint irq_rise_cycle;
 
     covergroup cg_inject with function sample (int kind, int length);
       cp_kind: coverpoint kind {
@@ -422,6 +451,7 @@ package bpb_tb_pkg;
     function void reset();
       model.reset();
       entries.delete();
+      unsampled.delete();
       ledger_accepted = 0;
       foreach (ledger_endings[i]) ledger_endings[i] = 0;
     endfunction
@@ -432,6 +462,7 @@ package bpb_tb_pkg;
       return beats - 106;
     endfunction
 
+    // A job is counted once its record has left and its tlast has passed
     function void sample (bpb_ledger_entry entry);
       int kind, length;
       kind = entry.item == null ? INJ_NONE : int'(entry.item.inject);
@@ -448,6 +479,14 @@ package bpb_tb_pkg;
       bit [5:0] off;
       cycle = e.cycle;
       if (!rst_n) begin
+        if (e.beat || e.record || e.apb)
+          fail($sformatf(
+               "cycle %0d: a transfer completed in reset (beat %0d, record %0d, APB %0d)",
+               e.cycle,
+               e.beat,
+               e.record,
+               e.apb
+               ));
         reset();
         post_reset_edge = 1;
         return;
@@ -458,6 +497,9 @@ package bpb_tb_pkg;
         post_reset_beat = e.beat;
         post_reset_apb  = e.apb;
       end
+
+      if (irq && !irq_last) irq_rise_cycle = e.cycle;
+      irq_last = irq;
 
       // One error per stretch of a wrong irq level
       if (model.irq_known() && irq != model.irq_expected()) begin
@@ -483,6 +525,18 @@ package bpb_tb_pkg;
                  e.paddr, off), model.streaming == null ? "none" : model.streaming.text(),
                  model.streaming == null ? 0 : model.streaming.beat_count);
       end
+      if (e.apb && e.apb_write) begin
+        bpb_write_note note;
+        note = new();
+        note.cycle = e.cycle;
+        note.addr = {e.paddr[11:2], 2'b00};
+        note.ctx = model.ctx_of(e.paddr, off);
+        note.cmd = (note.ctx >= 0 && {off[5:2], 2'b00} == `BPB_CTX_CMD) ?
+            e.pwdata[2:0] & {3{e.pstrb[0]}} : 3'b000;
+        note.beat = !e.beat ? -1 : (model.streaming == null ? 0 : model.streaming.beat_count);
+        note.stream_ctx = !e.beat ? -1 : int'(e.tuser[2:0]);
+        write_notes.push_back(note);
+      end
       if (e.beat && !first_beat_seen) begin
         first_beat_seen  = 1;
         first_beat_cycle = e.cycle;
@@ -498,6 +552,7 @@ package bpb_tb_pkg;
         entry.job = started;
         if (expected_items.size() > 0) begin
           entry.item = expected_items.pop_front();
+          entry.item.job = started;
           if (entry.item.tuser() != e.tuser)
             fail($sformatf(
                  "cycle %0d: first beat tuser %03h, the driver sent %s",
@@ -529,7 +584,7 @@ package bpb_tb_pkg;
             $display("  job: %s",
                      entries[job.id].item == null ? job.text() : entries[job.id].item.text());
           end
-          sample (entries[job.id]);
+          unsampled.push_back(entries[job.id]);
           if (entries[job.id].item != null && int'(job.seen[`BPB_REC_STATUS]) == END_DECODED) begin
             if (job.seen[`BPB_REC_PAYLOAD] == entries[job.id].item.payload) payload_same++;
             else payload_other++;
@@ -537,10 +592,34 @@ package bpb_tb_pkg;
           entries.delete(job.id);
         end
       end
+      for (int i = unsampled.size() - 1; i >= 0; i--) begin
+        if (unsampled[i].job.tlast_seen) begin
+          sample (unsampled[i]);
+          unsampled.delete(i);
+        end
+      end
     endfunction
 
     function int outstanding();
       return model.jobs_in_flight() + (model.streaming != null);
+    endfunction
+
+    // Pairs of injection kind and length bin that a full error run must hit
+    static function bit required_bin(int kind, int bin);
+      case (kind)
+        INJ_SHORT: return bin <= 1;
+        INJ_LONG: return bin >= 3;
+        INJ_TUSER, INJ_ABORT: return bin >= 1 && bin <= 3;
+        default: return 0;
+      endcase
+    endfunction
+
+    function int empty_required_bins();
+      int empty;
+      empty = 0;
+      for (int k = 0; k < 5; k++)
+      for (int b = 0; b < 5; b++) if (required_bin(k, b) && hits[k][b] == 0) empty++;
+      return empty;
     endfunction
 
     // Jobs per injection kind and length, '-' where the pair cannot occur
@@ -568,19 +647,24 @@ package bpb_tb_pkg;
     virtual bpb_rec_if rec_vif;
     virtual bpb_apb_if apb_vif;
     virtual bpb_sys_if sys_vif;
+    virtual bpb_probe_if probe_vif;
     bpb_llr_driver llr;
     bpb_apb_driver apb;
     bpb_rec_sink sink;
     bpb_scoreboard sb;
     int tag_next[NUM_CTX];
     int drain_limit;
+    longint max_cycles;
 
     function new(virtual bpb_llr_if llr_port, virtual bpb_rec_if rec_port,
-                 virtual bpb_apb_if apb_port, virtual bpb_sys_if sys_port);
-      llr_vif = llr_port;
-      rec_vif = rec_port;
-      apb_vif = apb_port;
-      sys_vif = sys_port;
+                 virtual bpb_apb_if apb_port, virtual bpb_sys_if sys_port,
+                 virtual bpb_probe_if probe_port);
+      llr_vif   = llr_port;
+      rec_vif   = rec_port;
+      apb_vif   = apb_port;
+      sys_vif   = sys_port;
+      probe_vif = probe_port;
+      if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5000000;
       llr = new(llr_vif);
       apb = new(apb_vif);
       sink = new(rec_vif);
@@ -666,19 +750,18 @@ package bpb_tb_pkg;
         if (value != want)
           sb.fail($sformatf("counter at %03h reads %0d, the ledger has %0d", addr[i], value, want));
       end
+      // Slots may stay owned a while after the last record, which the model
+      // checks on every read; they must all be free once it has settled
       apb.read(`BPB_REG_BUSY, value);
+      while (value[11:0] != 0 && !sb.model.slots_settled(sb.cycle)) apb.read(`BPB_REG_BUSY, value);
       if (value[11:0] != 0) begin
-        longint seen_at, last_record;
-        seen_at = sb.cycle;
-        last_record = sb.last_record_cycle;
-        while (value[11:0] != 0 && sb.cycle - seen_at < 20000) apb.read(`BPB_REG_BUSY, value);
-        sb.fail($sformatf(
-                "BUSY reads non-zero %0d cycles after the last record, %s",
-                seen_at - last_record,
-                value[11:0] == 0 ? $sformatf(
-                    "clear %0d cycles later", sb.cycle - seen_at
-                ) : "still set 20000 cycles later"
-                ));
+        apb.read(`BPB_REG_BUSY, value);
+        if (value[11:0] != 0)
+          sb.fail($sformatf(
+                  "BUSY reads %03h %0d cycles after the last record",
+                  value[11:0],
+                  sb.cycle - sb.last_record_cycle
+                  ));
       end
       if (sb.entries.size() != 0)
         sb.fail($sformatf("%0d ledger entries without a record", sb.entries.size()));
@@ -690,6 +773,9 @@ package bpb_tb_pkg;
       int port_failures;
       port_failures = llr_vif.failures + rec_vif.failures + apb_vif.failures;
       if (port_failures != 0) sb.fail($sformatf("%0d port protocol checks failed", port_failures));
+      if (probe_vif.chk_pending != 0)
+        sb.fail($sformatf(
+                "the top-level checker holds %0d jobs without a record", probe_vif.chk_pending));
       $display(
           "%0d jobs accepted, %0d records (%0d decoded, %0d crc fail, %0d exhausted, %0d aborted, %0d malformed)",
           sb.model.accepted, sb.records, sb.model.endings[1], sb.model.endings[2],
@@ -1143,6 +1229,44 @@ package bpb_tb_pkg;
         end
       end
       drain_and_check();
+
+      // Directed jobs for the pairs of kind and length that are still empty
+      for (int kind = INJ_SHORT; kind <= INJ_ABORT; kind++) begin
+        for (int bin = 0; bin < 5; bin++) begin
+          if (!bpb_scoreboard::required_bin(kind, bin) || sb.hits[kind][bin] != 0) continue;
+          directed_error(kind, bin, cells);
+        end
+      end
+      drain_and_check();
+      if (sb.empty_required_bins() != 0)
+        sb.fail($sformatf(
+                "%0d pairs of error kind and length were never hit", sb.empty_required_bins()));
+    endtask
+
+    // One job of an error kind with a length in a bin of the cross
+    task directed_error(int kind, int bin, int cells[NUM_CTX]);
+      int lengths[5] = '{60, 107, 108, 109, 112};
+      int c, length;
+      bpb_job_item item;
+      c = $urandom_range(3);
+      length = lengths[bin];
+      item = bpb_job_item::coded(c, next_tag(c), cells[c], 8, c, $urandom, 8.0, 3.0);
+      if (length < BEATS) item.make_short(length);
+      if (length > BEATS) item.make_long(length);
+      if (kind == INJ_TUSER) item.make_tuser(50, item.tuser() ^ 12'h008);
+      if (kind == INJ_ABORT) begin
+        // Aborted while it streams, so it ends ABORTED whatever its length
+        fork
+          send(item);
+          begin
+            while (item.job == null || item.job.beat_count < 40) wait_cycles(1);
+            apb.abort(c);
+          end
+        join
+      end else begin
+        send(item);
+      end
+      drain_and_check();
     endtask
 
     // Register map, strobes, refused commits and interrupts
@@ -1221,6 +1345,11 @@ package bpb_tb_pkg;
       llr.idle();
       apb.idle();
       reset_dut();
+      run_test(test);
+      finish(test);
+    endtask
+
+    virtual task run_test(string test);
       case (test)
         "smoke": test_smoke();
         "cases": test_cases();
@@ -1238,7 +1367,6 @@ package bpb_tb_pkg;
         "regs": test_regs();
         default: $fatal(1, "unknown test '%s'", test);
       endcase
-      finish(test);
     endtask
   endclass
 

@@ -5,6 +5,7 @@
 module tb_top;
   import bpb_model_pkg::*;
   import bpb_tb_pkg::*;
+  import bpb_ctrl_pkg::*;
 
   // 61.44 MHz
   logic clk;
@@ -24,6 +25,7 @@ module tb_top;
       .clk  (clk),
       .rst_n(sys_if.rst_n)
   );
+  bpb_probe_if probe_if (.clk(clk));
 
   bpb_top u_dut (
       .clk          (clk),
@@ -50,6 +52,14 @@ module tb_top;
       .irq          (apb_if.irq)
   );
 
+  // Documented unit ports
+  assign probe_if.dec_busy = u_dut.u_scd.dec_busy;
+  assign probe_if.load_start = u_dut.u_rrc.load_start;
+  assign probe_if.load_ctx = u_dut.u_rrc.load_ctx;
+  assign probe_if.load_tag = u_dut.u_rrc.load_tag;
+  assign probe_if.load_store_wr = u_dut.u_rrc.load_store_wr;
+  assign probe_if.chk_pending = u_dut.u_bpb_top_chk.pending;
+
   // Every port sampled just before each edge
   clocking mon_cb @(posedge clk);
     default input #1step;
@@ -61,9 +71,10 @@ module tb_top;
     input paddr = apb_if.paddr, pwdata = apb_if.pwdata, pstrb = apb_if.pstrb;
     input prdata = apb_if.prdata, pready = apb_if.pready, pslverr = apb_if.pslverr;
     input irq = apb_if.irq;
+    input dec_busy = probe_if.dec_busy;
   endclocking
 
-  bpb_env env;
+  bpb_ctrl_env env;
   longint cycle = 0;
   longint last_activity = 0;
 
@@ -73,7 +84,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("test %s", test);
-    env = new(llr_if, rec_if, apb_if, sys_if);
+    env = new(llr_if, rec_if, apb_if, sys_if, probe_if);
     env.run(test);
     $finish;
   end
@@ -99,7 +110,10 @@ module tb_top;
       e.prdata = mon_cb.prdata;
       e.pslverr = mon_cb.pslverr;
       e.record = mon_cb.m_valid && mon_cb.m_ready;
+      e.m_valid = mon_cb.m_valid;
+      e.m_ready = mon_cb.m_ready;
       e.rec = mon_cb.m_data;
+      e.dec_busy = mon_cb.dec_busy;
       env.sb.on_edge(e, mon_cb.rst_n, mon_cb.irq);
       if (e.beat || e.record) last_activity = cycle;
     end
@@ -107,14 +121,13 @@ module tb_top;
 
   // Watchdogs: a cycle budget, and no record or beat for too long with jobs in flight
   initial begin
-    longint max_cycles, stall_cycles;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5000000;
+    longint stall_cycles;
     if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 100000;
     wait (env != null);
     forever begin
       @(posedge clk);
-      if (cycle > max_cycles)
-        $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
+      if (cycle > env.max_cycles)
+        $fatal(1, "watchdog: test still running after %0d cycles", env.max_cycles);
       if (env.sb.outstanding() > 0 && cycle - last_activity > stall_cycles)
         $fatal(
             1,

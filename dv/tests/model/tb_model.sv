@@ -358,6 +358,222 @@ module tb_model;
         $sformatf("two nus: %s", record_text(rec)));
   endtask
 
+  // Control rules through the block model, one edge at a time
+
+  longint cycle_now = 0;
+
+  function automatic bpb_edge idle_edge(bpb_model model);
+    bpb_edge e;
+    e = new();
+    cycle_now++;
+    e.cycle   = cycle_now;
+    e.m_ready = 1;
+    void'(model.step(e));
+    return e;
+  endfunction
+
+  function automatic void idle_edges(bpb_model model, int count);
+    repeat (count) void'(idle_edge(model));
+  endfunction
+
+  function automatic void write_edge(bpb_model model, bit [11:0] addr, bit [31:0] data);
+    bpb_edge e;
+    e = new();
+    cycle_now++;
+    e.cycle = cycle_now;
+    e.m_ready = 1;
+    e.apb = 1;
+    e.apb_write = 1;
+    e.paddr = addr;
+    e.pwdata = data;
+    e.pstrb = 4'hF;
+    void'(model.step(e));
+  endfunction
+
+  function automatic bit [31:0] read_edge(bpb_model model, bit [11:0] addr, bit [31:0] shown,
+                                          output bit [31:0] mask);
+    bpb_edge e;
+    bit [31:0] data;
+    bit slverr;
+    e = new();
+    cycle_now++;
+    e.cycle   = cycle_now;
+    e.m_ready = 1;
+    model.now = e;
+    model.read_reg(model.img_new, addr, data, slverr, mask);
+    e.apb = 1;
+    e.paddr = addr;
+    e.prdata = shown;
+    void'(model.step(e));
+    return data;
+  endfunction
+
+  // A short job of count beats, which ends MALFORMED
+  function automatic void short_job(bpb_model model, int ctx, int tag, int count);
+    for (int b = 0; b < count; b++) begin
+      bpb_edge e;
+      e = new();
+      cycle_now++;
+      e.cycle = cycle_now;
+      e.m_ready = 1;
+      e.beat = 1;
+      e.tready = 1;
+      e.tuser = {9'(tag), 3'(ctx)};
+      e.tlast = (b == count - 1);
+      void'(model.step(e));
+    end
+  endfunction
+
+  function automatic void record_edge(bpb_model model, int status, int ctx, int tag, int gen);
+    bpb_edge e;
+    e = new();
+    cycle_now++;
+    e.cycle = cycle_now;
+    e.m_valid = 1;
+    e.m_ready = 1;
+    e.record = 1;
+    e.rec = record_head(status, ctx, tag, gen);
+    void'(model.step(e));
+  endfunction
+
+  function automatic bit [11:0] cmd_addr(int ctx);
+    return `BPB_REG_CTX_BASE + 12'(ctx) * `BPB_REG_CTX_STRIDE + 12'(`BPB_CTX_CMD);
+  endfunction
+
+  function automatic bit [11:0] status_addr(int ctx);
+    return `BPB_REG_CTX_BASE + 12'(ctx) * `BPB_REG_CTX_STRIDE + 12'(`BPB_CTX_STATUS);
+  endfunction
+
+  task automatic expect_no_model_errors(bpb_model model, string what);
+    expect_true(model.errors.size() == 0, $sformatf(
+                "%s: %s", what, model.errors.size() > 0 ? model.errors[0] : ""));
+    model.errors.delete();
+  endtask
+
+  // A slot is owned until its record and tlast, and may stay owned 72 cycles
+  task automatic test_slot_release();
+    bpb_model model;
+    bit [31:0] data, mask;
+    bit [7:0] sure, open;
+    int low, high;
+    model = new();
+    model.irq_enable = 4'hF;
+    short_job(model, 2, 10, 20);
+    idle_edges(model, 5);
+    model.busy_bounds(cycle_now + 1, sure, open, low, high);
+    expect_true(low == 1 && high == 1 && sure == 8'h04, $sformatf(
+                "job before its record: slots %0d to %0d, contexts %02h", low, high, sure));
+    record_edge(model, END_MALFORMED, 2, 10, 0);
+    expect_no_model_errors(model, "short job");
+    idle_edges(model, 10);
+    model.busy_bounds(cycle_now + 1, sure, open, low, high);
+    expect_true(low == 0 && high == 1 && sure == 0 && open == 8'h04, $sformatf(
+                "10 cycles after the record: slots %0d to %0d, open %02h", low, high, open));
+
+    // A flush now may or may not find the job in flight
+    write_edge(model, cmd_addr(2), 32'h2);
+    idle_edges(model, 1);
+    data = read_edge(model, status_addr(2), 32'h0, mask);
+    expect_true(mask[9] == 0, "flush inside the release window leaves the pending bit open");
+    idle_edges(model, 80);
+    model.busy_bounds(cycle_now + 1, sure, open, low, high);
+    expect_true(low == 0 && high == 0 && open == 0 && model.slots_settled(cycle_now),
+                "slot free 72 cycles after the record");
+
+    // A flush in the record's cycle counts the job in flight
+    short_job(model, 3, 11, 5);
+    idle_edges(model, 3);
+    begin
+      bpb_edge e;
+      e = new();
+      cycle_now++;
+      e.cycle = cycle_now;
+      e.m_valid = 1;
+      e.m_ready = 1;
+      e.record = 1;
+      e.rec = record_head(END_MALFORMED, 3, 11, 0);
+      e.apb = 1;
+      e.apb_write = 1;
+      e.paddr = cmd_addr(3);
+      e.pwdata = 32'h2;
+      e.pstrb = 4'hF;
+      void'(model.step(e));
+    end
+    idle_edges(model, 1);
+    data = read_edge(model, status_addr(3), 32'h200, mask);
+    expect_true(data[9] && mask[9], "flush in the record's cycle sets the pending bit");
+    idle_edges(model, 100);
+
+    // Flush of an idle context: emptied at once, no pending bit
+    write_edge(model, cmd_addr(4), 32'h2);
+    idle_edges(model, 1);
+    data = read_edge(model, status_addr(4), 32'h0, mask);
+    expect_true(!data[9] && mask[9], "flush of an idle context leaves no pending bit");
+    expect_no_model_errors(model, "slot release");
+  endtask
+
+  // A read shows the registers of its setup cycle
+  task automatic test_read_timing();
+    bpb_model model;
+    bit [31:0] data, mask;
+    model = new();
+    write_edge(model, `BPB_REG_IRQ_ENABLE, 32'h5);
+    data = read_edge(model, `BPB_REG_IRQ_ENABLE, 32'h0, mask);
+    expect_true(data == 0, "a read in the edge after a write shows the old value");
+    data = read_edge(model, `BPB_REG_IRQ_ENABLE, 32'h5, mask);
+    expect_true(data == 5, "a read two edges after a write shows the new value");
+    expect_no_model_errors(model, "read timing");
+  endtask
+
+  // ABORT_DONE: at the last ABORTED record, or for a command that ended no job
+  task automatic test_abort_done();
+    bpb_model model;
+    bit [31:0] data, mask;
+    model = new();
+    model.irq_enable = 4'h8;
+
+    // No job: set two cycles after the write
+    write_edge(model, cmd_addr(1), 32'h4);
+    idle_edges(model, 1);
+    expect_true(model.irq_known() && !model.irq_expected(),
+                "ABORT_DONE not yet set one cycle after an abort that ended no job");
+    idle_edges(model, 1);
+    expect_true(model.irq_known() && model.irq_expected(),
+                "ABORT_DONE set two cycles after an abort that ended no job");
+    write_edge(model, `BPB_REG_IRQ_STATUS, 32'h8);
+    expect_true(model.irq_known() && !model.irq_expected(), "ABORT_DONE cleared");
+
+    // One streaming job: set exactly at its ABORTED record
+    short_job(model, 5, 20, 30);
+    write_edge(model, cmd_addr(5), 32'h4);
+    idle_edges(model, 3);
+    record_edge(model, END_ABORTED, 5, 20, 0);
+    expect_true(model.irq_known() && model.irq_expected(),
+                "ABORT_DONE set by the last ABORTED record");
+    write_edge(model, `BPB_REG_IRQ_STATUS, 32'h8);
+
+    // A finished job whose record may already be queued: open until it
+    // leaves, and a clear in between leaves the bit open after it
+    short_job(model, 6, 30, 12);
+    idle_edges(model, 2);
+    write_edge(model, cmd_addr(6), 32'h4);
+    expect_true(!model.irq_known(), "ABORT_DONE open while the job's record may be queued");
+    write_edge(model, `BPB_REG_IRQ_STATUS, 32'h8);
+    idle_edges(model, 5);
+    record_edge(model, END_MALFORMED, 6, 30, 0);
+    expect_true(!model.irq_known(), "ABORT_DONE open after a clear inside the window");
+    idle_edges(model, 1);
+    data = read_edge(model, `BPB_REG_IRQ_STATUS, 32'hD, mask);
+    expect_true(mask[3] == 0, "IRQ_STATUS bit 3 not predicted after a clear inside the window");
+    write_edge(model, `BPB_REG_IRQ_STATUS, 32'h8);
+    expect_true(model.irq_known() && !model.irq_expected(), "ABORT_DONE known after a later clear");
+
+    // Deadline figure of the streaming abort
+    expect_true(model.abort_log.size() == 3 && model.abort_log[1].deadline_figure() == 4, $sformatf(
+                "deadline figure %0d", model.abort_log[1].deadline_figure()));
+    expect_no_model_errors(model, "ABORT_DONE");
+  endtask
+
   initial begin
     string noiseless_path, length_path;
     if (!$value$plusargs("noiseless=%s", noiseless_path))
@@ -372,6 +588,9 @@ module tb_model;
     test_cases(length_path);
     test_combining();
     test_known();
+    test_read_timing();
+    test_slot_release();
+    test_abort_done();
     $display("%0d checks, %0d failed", checks, failures);
     if (failures != 0) $fatal(1, "model self test failed");
     $display("TEST PASSED");
