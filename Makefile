@@ -158,3 +158,4 @@ clean:
 
 include dv/coverage.mk
 include dv/bler.mk
+include formal/formal.mk

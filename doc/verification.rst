@@ -83,6 +83,21 @@ marked job end in the cycle after its turn, and it never waits for a replay
 in its start state, because the previous load always finishes after its
 replay.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks in ``formal/`` at small sizes and
+prints each as proved, bounded to a depth, failed or undecided. An undecided
+or timed-out task fails the target. In the last run the record queue (nothing
+lost or duplicated, push order kept), the slot ownership, counters and store
+clears of bpb_regs, the framing of bpb_ingest and the invariant of the list
+sorter were proved. The sorter's candidate, rank, metric and bit properties
+were bounded to depth 4, and the sequencer's record, stream, order, abort and
+progress properties to depths 15 to 32. Two sequencer tasks,
+``seq_order_short`` and ``seq_abort_done``, ended undecided. The target is not
+yet part of CI, and the concurrent copies of the properties in
+``dv/checkers/*_formal_chk.sv`` are not yet bound into any simulation.
+
 What was not run
 ----------------
 
