@@ -115,7 +115,9 @@ Offset   Name          Access  Contents
 The counters are 32 bits and wrap. CNT_ACCEPTED counts in the cycle a first
 beat is accepted. The five ending counters count in the cycle the record's
 ``m_axis`` handshake completes. So at any time, CNT_ACCEPTED equals the sum of
-the ending counters plus the jobs in flight, modulo 2\ :sup:`32`.
+the ending counters plus the jobs in flight, modulo 2\ :sup:`32`. After a
+counter clear with jobs in flight, the equality holds up to the number of
+jobs in flight at the clear.
 
 ==========  ===========  =====================================================
 IRQ bit     Name         Set when

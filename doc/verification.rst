@@ -93,8 +93,10 @@ lost or duplicated, push order kept), the slot ownership, counters and store
 clears of bpb_regs, the framing of bpb_ingest and the invariant of the list
 sorter were proved. The sorter's candidate, rank, metric and bit properties
 were bounded to depth 4, and the sequencer's record, stream, order, abort and
-progress properties to depths 15 to 32. Two sequencer tasks,
-``seq_order_short`` and ``seq_abort_done``, ended undecided. The target is not
+progress properties to depths 12 to 32. In the last full run two sequencer
+tasks, ``seq_order_short`` and ``seq_abort_done``, ended undecided. After
+their depths were changed, every task passed, but only in separate runs, and
+one clean run over the final files has not been made. The target is not
 yet part of CI, and the concurrent copies of the properties in
 ``dv/checkers/*_formal_chk.sv`` are not yet bound into any simulation.
 

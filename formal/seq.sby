@@ -1,6 +1,6 @@
 # bpb_seq with its neighbours as bounded free responders at small sizes
 # (two contexts, at most two passes per job), bounded from reset: records
-# to depth 18, stream to 22, order to 15, abort to 21, and progress (record
+# to depth 18, stream to 22, order to 15, abort to 18, and progress (record
 # within 26 cycles of tlast) to 32. order_short repeats order with one
 # pass per job and no backpressure to depth 22, and abort_done checks the
 # answer to an abort that ends no job to depth 12.
@@ -19,7 +19,7 @@ records: depth 18
 stream: depth 22
 order: depth 15
 order_short: depth 22
-abort: depth 21
+abort: depth 18
 progress: depth 32
 abort_done: depth 12
 

@@ -383,7 +383,7 @@ module seq_props (
   // the write. A job ending in the write cycle makes the outcome free, so
   // such a command is not checked.
   logic idle_abort;
-  logic [1:0] idle_abort_past;
+  logic [1:0] idle_abort_past = 2'b00;
 
   always @(*) begin
     idle_abort = abort_cmd && !(job_start && job_start_ctx == abort_ctx);

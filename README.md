@@ -99,14 +99,13 @@ figures are from synthesis alone, since no layout has been run.
 These are open. Each has its reason, and `dv/known_issues.txt` lists any test
 that fails today without failing CI (it is empty at present).
 
-- `make formal` is not yet part of CI. Its last run gave 16 of 18 tasks
-  proved or bounded (record queue, slot ownership, counters, store clears,
-  ingest framing and the list sorter proved; the sequencer's records, order,
-  abort and progress bounded to depths 15 to 32), and two sequencer tasks
-  (`seq_order_short`, `seq_abort_done`) ended undecided, which counts as a
-  failure. The concurrent SVA copies of these properties in
-  `dv/checkers/*_formal_chk.sv` are not yet bound into a test, so they have not
-  run in the simulator.
+- `make formal` is not yet part of CI. The last full run gave 16 of 18 tasks
+  proved or bounded, and two sequencer tasks (`seq_order_short`,
+  `seq_abort_done`) ended undecided. After their depths were changed, every
+  task passed, but only in separate runs, and one clean run over the final files
+  has not been made. The concurrent SVA copies of the properties in
+  `dv/checkers/*_formal_chk.sv` are not yet in the test file lists, so CI does
+  not run them.
 - Layout has not been run. `make pnr` (synthesis, place and route of one
   instance at the slow and fast corners, equivalence of the routed netlist,
   and the gate-level test from an unknown start) is not written yet, so the
