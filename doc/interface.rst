@@ -227,6 +227,13 @@ finished, which takes at most 72 cycles.
 The ABORTED records of one command leave in acceptance order, behind the
 context's records that were already queued. With ``m_axis_tready`` high, the
 last of them leaves within 64 cycles of the end of the current decoder step.
+A decoder step is one cycle of an f or g operation or of a rate-0 node, or one
+leaf with its list decision. When a pass of the aborted context is being
+decoded, its current step ends at most 12 cycles after the access cycle of the
+CMD write, and the decoder is idle from then on. When no pass of the context
+is being decoded, the current step is taken to end in the access cycle itself.
+Measured from the access cycle, the last ABORTED record therefore leaves
+within 76 cycles in every case, whatever the other contexts are doing.
 Records of other contexts already in the record queue are not reordered.
 An abort empties the context's period store when any job it ends carries the
 clear mark, and it invalidates the store slot of every job it ends (see
