@@ -160,6 +160,10 @@ that cycle, leaves the slot invalid. A ``clear_req`` in the ``load_start``
 cycle is the marked job emptying the store before its own load, so the write
 stands.
 
+Tag bits 1:0 of entry 4c + s always read s, also while the entry is invalid,
+because slot s only ever holds tags t with t mod 4 = s. The entry registers
+keep valid, tag bits 8:2 and generation.
+
 The period store is four 512 × 64 single-port banks (one per slot index).
 Word {ctx, a} of bank s holds LLRs 8a to 8a + 7 of the context's slot s, seven
 bits each.
@@ -331,7 +335,6 @@ Pass descriptor
 =================  ============================================================
 Field              Meaning
 =================  ============================================================
-slot               reserved, written as zero
 ctx, tag, gen      from the job descriptor
 nu, hyp            pass nu and hypothesis index
 span, hyp_x,       S, x and k of the timing hypothesis (0 when S = 0)
@@ -344,3 +347,37 @@ scr                four 32-bit first-scrambling words, word v in bits 32v+31:32v
                    of the field and bit i of it s\ :sub:`i` for that v (0 at the
                    unscrambled positions)
 =================  ============================================================
+
+The fields lie in this order from bit 0 up. The bits of frz_known and
+frz_value at the 24 CRC positions and the scr bits at positions that are
+never scrambled are always zero. We keep them so that bpb_list can index the
+known bits by k and bpb_post can take whole scrambling words.
+
+Area by unit
+------------
+
+The decoder takes three quarters of the area. Its eight per-path LLR memories
+(bpb_scd_llr_mem) are flip-flops, and by synthesis's own rough count they and
+their read multiplexers give about half of the decoder's gates. The SRAM
+macros sit in bpb_rrc (the period store) and bpb_ingest (the job buffer).
+
+The figures come from one synthesis of bpb_top at the slow corner with the
+eight units kept as modules (``make synth SYNTH_KEEP="bpb_regs bpb_ingest
+bpb_rrc bpb_mask bpb_scd bpb_list bpb_post bpb_seq"``), which reports area by
+module. Logic is not optimized across the kept borders, so the total is 0.6 %
+above that of the flat netlist that layout uses (6.52 mm²).
+
+==========  =========  ==========  =========  =================
+Unit        Cells      Registers   Area mm²   of which macros
+==========  =========  ==========  =========  =================
+bpb_scd     311,070    49,265      4.829
+bpb_rrc     7,324      929         0.706      0.600
+bpb_ingest  3,202      447         0.357      0.308
+bpb_list    16,961     1,247       0.210
+bpb_regs    12,111     2,274       0.198
+bpb_mask    9,938      1,920       0.169
+bpb_seq     4,329      783         0.070
+bpb_post    1,624      103         0.021
+bpb_top     24         0           0.000
+Total       366,583    56,968      6.560      0.908
+==========  =========  ==========  =========  =================

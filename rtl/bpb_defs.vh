@@ -183,26 +183,31 @@
 `define BPB_JD_W            109
 
 // Pass descriptor: written by bpb_mask per channel-buffer half
-`define BPB_PD_SLOT         1:0
-`define BPB_PD_CTX          4:2
-`define BPB_PD_TAG          13:5
-`define BPB_PD_GEN          17:14
-`define BPB_PD_NU           20:18
-`define BPB_PD_HYP          25:21
-`define BPB_PD_SPAN         27:26
-`define BPB_PD_HYP_X        30:28
-`define BPB_PD_HYP_K        33:31
-`define BPB_PD_CELL         43:34
-`define BPB_PD_LMAX         45:44
-`define BPB_PD_LSIZE        49:46
-`define BPB_PD_FRZ_KNOWN    105:50
-`define BPB_PD_FRZ_VALUE    161:106
-`define BPB_PD_KMASK        193:162
-`define BPB_PD_KVAL         225:194
-`define BPB_PD_SCR          353:226
-`define BPB_PD_W            354
+// FRZ_KNOWN and FRZ_VALUE are indexed by information bit k, so bpb_list can
+// select with the leaf's k. The 24 bits at CRC positions are never set.
+// Each SCR word lines up with the payload positions, so its bits at positions
+// that are never scrambled stay zero.
+`define BPB_PD_CTX          2:0
+`define BPB_PD_TAG          11:3
+`define BPB_PD_GEN          15:12
+`define BPB_PD_NU           18:16
+`define BPB_PD_HYP          23:19
+`define BPB_PD_SPAN         25:24
+`define BPB_PD_HYP_X        28:26
+`define BPB_PD_HYP_K        31:29
+`define BPB_PD_CELL         41:32
+`define BPB_PD_LMAX         43:42
+`define BPB_PD_LSIZE        47:44
+`define BPB_PD_FRZ_KNOWN    103:48
+`define BPB_PD_FRZ_VALUE    159:104
+`define BPB_PD_KMASK        191:160
+`define BPB_PD_KVAL         223:192
+`define BPB_PD_SCR          351:224
+`define BPB_PD_W            352
 
 // Pass result from bpb_post: record bits 127:56 of the pass's decoded fields
+// Bits 7:3 are the record's reserved bits 63:59 and always zero. They are kept
+// so that the result drops into the record without repacking.
 `define BPB_RES_LSB         56
 `define BPB_RES_W           72
 

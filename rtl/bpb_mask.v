@@ -37,9 +37,21 @@ module bpb_mask (
   localparam ENTRY_W = 1 + `BPB_TAG_W + `BPB_GEN_W;
   localparam NU_N = 1 << `BPB_NU_W;
   localparam HYP_X_N = 8;
-  localparam HYP_K_N = 8;
+  localparam HYP_K_N = 7;
   localparam HYP_VEC_W = HYP_X_N * HYP_K_N;
   localparam CNT_W = `BPB_PASS_CNT_W;
+  localparam ROW_CNT_W = 3;
+
+  // Bits of the hypothesis tables that can be set, row x from the right. A
+  // hypothesis with k above 0 needs x + S >= 8 and so x >= 5. Rows below 5
+  // then hold one hypothesis, the rows from 5 up six, and a base is at most
+  // the sum of the rows below it (1, 2, 3, 4, 5, 11 and 17). The registers
+  // store these bits only.
+  localparam [HYP_VEC_W-1:0] HYP_USED = {{3{7'h7f}}, {5{7'h01}}};
+  localparam [HYP_X_N*CNT_W-1:0] CNT_USED = {{3{6'h07}}, {5{6'h01}}};
+  localparam [HYP_X_N*CNT_W-1:0] BASE_USED = {
+    6'h1f, 6'h0f, 6'h07, 6'h07, 6'h03, 6'h03, 6'h01, 6'h00
+  };
   localparam [31:0] GOLD_BYTES = (CODE_SEQ_LEN + 7) / 8;
   localparam SEQ_W = 8 * GOLD_BYTES;
   localparam [3:0] GOLD_LAST = GOLD_BYTES[3:0] - 4'd1;
@@ -120,6 +132,24 @@ module bpb_mask (
     end
   endfunction
 
+  // Number of set bits
+  function integer ones;
+    input [63:0] bits;
+    integer bit_index;
+    begin
+      ones = 0;
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        if (bits[bit_index]) begin
+          ones = ones + 1;
+        end
+      end
+    end
+  endfunction
+
+  localparam HYP_STORED_W = ones({8'd0, HYP_USED});
+  localparam CNT_STORED_W = ones({16'd0, CNT_USED});
+  localparam BASE_STORED_W = ones({16'd0, BASE_USED});
+
   // Store state of one context and slot
   function [ENTRY_W-1:0] store_entry;
     input [`BPB_NUM_CTX*`BPB_NUM_SLOTS*ENTRY_W-1:0] state;
@@ -167,12 +197,14 @@ module bpb_mask (
   reg  [              1:0] span_next;
   reg                      nu_one_reg;
   reg  [    `BPB_NU_W-1:0] nu_single_reg;
-  reg  [    HYP_VEC_W-1:0] hyp_vec_reg;
+  reg  [ HYP_STORED_W-1:0] hyp_vec_reg;
   reg  [    HYP_VEC_W-1:0] hyp_vec_next;
-  reg  [HYP_X_N*CNT_W-1:0] hyp_cnt_reg;
+  reg  [ CNT_STORED_W-1:0] hyp_cnt_reg;
   reg  [HYP_X_N*CNT_W-1:0] hyp_cnt_next;
-  reg  [HYP_X_N*CNT_W-1:0] hyp_base_reg;
+  reg  [BASE_STORED_W-1:0] hyp_base_reg;
   reg  [HYP_X_N*CNT_W-1:0] hyp_base_next;
+  // As wide as job_num_hyp and the record's pass counts, although at most 23
+  // hypotheses leave bit 5 zero.
   reg  [        CNT_W-1:0] num_hyp_reg;
   reg  [        CNT_W-1:0] num_hyp_next;
 
@@ -180,9 +212,13 @@ module bpb_mask (
   reg  [   `BPB_HYP_W-1:0] pass_index_reg;
   reg                      pass_half_reg;
   reg  [              2:0] sel_x_reg;
-  reg  [        CNT_W-1:0] sel_offset_reg;
+  reg  [    ROW_CNT_W-1:0] sel_offset_reg;
   reg  [      HYP_K_N-1:0] sel_row_reg;
   reg  [              2:0] sel_k_reg;
+  // Bit 0 of every block (the half-frame bit) and bit 24 of the block for m = 2
+  // (SFN bit 1, equal in periods an even number apart) never differ and are
+  // never scrambled, so they stay zero. Each block is kept whole as the
+  // encoder's input.
   reg  [COMB_N*`BPB_A-1:0] delta_reg;
   reg  [COMB_N*`BPB_N-1:0] mask_reg;
   reg  [    `BPB_NU_W-1:0] pass_nu_reg;
@@ -256,7 +292,7 @@ module bpb_mask (
     end
   end
 
-  // Hypotheses, bit 8x + k for x and k, or bit 8 nu with span 0
+  // Hypotheses, bit 7x + k for x and k, or bit 7 nu with span 0
   reg [3:0] total;
   reg consistent;
 
@@ -291,12 +327,78 @@ module bpb_mask (
     end
   end
 
+  // Hypothesis tables, the stored bits and their full-width views
+  reg     [ HYP_STORED_W-1:0] hyp_vec_pack;
+  reg     [ CNT_STORED_W-1:0] hyp_cnt_pack;
+  reg     [BASE_STORED_W-1:0] hyp_base_pack;
+  reg     [    HYP_VEC_W-1:0] hyp_vec;
+  reg     [HYP_X_N*CNT_W-1:0] hyp_cnt;
+  reg     [HYP_X_N*CNT_W-1:0] hyp_base;
+  integer                     pack_index;
+  integer                     pack_place;
+  integer                     view_index;
+  integer                     view_place;
+
+  always @(*) begin
+    hyp_vec_pack = {HYP_STORED_W{1'b0}};
+    pack_place   = 0;
+    for (pack_index = 0; pack_index < HYP_VEC_W; pack_index = pack_index + 1) begin
+      if (HYP_USED[pack_index]) begin
+        hyp_vec_pack[pack_place] = hyp_vec_next[pack_index];
+        pack_place = pack_place + 1;
+      end
+    end
+    hyp_cnt_pack = {CNT_STORED_W{1'b0}};
+    pack_place   = 0;
+    for (pack_index = 0; pack_index < HYP_X_N * CNT_W; pack_index = pack_index + 1) begin
+      if (CNT_USED[pack_index]) begin
+        hyp_cnt_pack[pack_place] = hyp_cnt_next[pack_index];
+        pack_place = pack_place + 1;
+      end
+    end
+    hyp_base_pack = {BASE_STORED_W{1'b0}};
+    pack_place = 0;
+    for (pack_index = 0; pack_index < HYP_X_N * CNT_W; pack_index = pack_index + 1) begin
+      if (BASE_USED[pack_index]) begin
+        hyp_base_pack[pack_place] = hyp_base_next[pack_index];
+        pack_place = pack_place + 1;
+      end
+    end
+  end
+
+  always @(*) begin
+    hyp_vec = {HYP_VEC_W{1'b0}};
+    hyp_cnt = {HYP_X_N * CNT_W{1'b0}};
+    hyp_base = {HYP_X_N * CNT_W{1'b0}};
+    view_place = 0;
+    for (view_index = 0; view_index < HYP_VEC_W; view_index = view_index + 1) begin
+      if (HYP_USED[view_index]) begin
+        hyp_vec[view_index] = hyp_vec_reg[view_place];
+        view_place = view_place + 1;
+      end
+    end
+    view_place = 0;
+    for (view_index = 0; view_index < HYP_X_N * CNT_W; view_index = view_index + 1) begin
+      if (CNT_USED[view_index]) begin
+        hyp_cnt[view_index] = hyp_cnt_reg[view_place];
+        view_place = view_place + 1;
+      end
+    end
+    view_place = 0;
+    for (view_index = 0; view_index < HYP_X_N * CNT_W; view_index = view_index + 1) begin
+      if (BASE_USED[view_index]) begin
+        hyp_base[view_index] = hyp_base_reg[view_place];
+        view_place = view_place + 1;
+      end
+    end
+  end
+
   // Survivors per x and where each x starts in pass order
   always @(*) begin
     hyp_cnt_next = {HYP_X_N * CNT_W{1'b0}};
     for (x = 0; x < HYP_X_N; x = x + 1) begin
       for (k = 0; k < HYP_K_N; k = k + 1) begin
-        if (hyp_vec_reg[HYP_K_N*x+k]) begin
+        if (hyp_vec[HYP_K_N*x+k]) begin
           hyp_cnt_next[CNT_W*x+:CNT_W] = hyp_cnt_next[CNT_W*x+:CNT_W] + 1'b1;
         end
       end
@@ -308,7 +410,7 @@ module bpb_mask (
     num_hyp_next  = {CNT_W{1'b0}};
     for (x = 0; x < HYP_X_N; x = x + 1) begin
       hyp_base_next[CNT_W*x+:CNT_W] = num_hyp_next;
-      num_hyp_next = num_hyp_next + hyp_cnt_reg[CNT_W*x+:CNT_W];
+      num_hyp_next = num_hyp_next + hyp_cnt[CNT_W*x+:CNT_W];
     end
   end
 
@@ -324,9 +426,9 @@ module bpb_mask (
       span_reg       <= 2'd0;
       nu_one_reg     <= 1'b0;
       nu_single_reg  <= {`BPB_NU_W{1'b0}};
-      hyp_vec_reg    <= {HYP_VEC_W{1'b0}};
-      hyp_cnt_reg    <= {HYP_X_N * CNT_W{1'b0}};
-      hyp_base_reg   <= {HYP_X_N * CNT_W{1'b0}};
+      hyp_vec_reg    <= {HYP_STORED_W{1'b0}};
+      hyp_cnt_reg    <= {CNT_STORED_W{1'b0}};
+      hyp_base_reg   <= {BASE_STORED_W{1'b0}};
       num_hyp_reg    <= {CNT_W{1'b0}};
     end else begin
       job_ack_reg <= 1'b0;
@@ -349,38 +451,38 @@ module bpb_mask (
         end
       end
       if (job_busy_reg) begin
-        hyp_vec_reg  <= hyp_vec_next;
-        hyp_cnt_reg  <= hyp_cnt_next;
-        hyp_base_reg <= hyp_base_next;
+        hyp_vec_reg  <= hyp_vec_pack;
+        hyp_cnt_reg  <= hyp_cnt_pack;
+        hyp_base_reg <= hyp_base_pack;
         num_hyp_reg  <= num_hyp_next;
       end
     end
   end
 
   // Pass hypothesis: the x whose range holds the index, then the k
-  reg [        2:0] sel_x;
-  reg [  CNT_W-1:0] sel_offset;
-  reg [HYP_K_N-1:0] sel_row;
-  reg [        2:0] sel_k;
-  reg [  CNT_W-1:0] seen;
+  reg [          2:0] sel_x;
+  reg [ROW_CNT_W-1:0] sel_offset;
+  reg [  HYP_K_N-1:0] sel_row;
+  reg [          2:0] sel_k;
+  reg [ROW_CNT_W-1:0] seen;
 
   always @(*) begin
     sel_x = 3'd0;
-    sel_offset = {CNT_W{1'b0}};
+    sel_offset = {ROW_CNT_W{1'b0}};
     sel_row = {HYP_K_N{1'b0}};
     for (x = 0; x < HYP_X_N; x = x + 1) begin
-      if ({1'b0, pass_index_reg} >= hyp_base_reg[CNT_W*x+:CNT_W] && {1'b0, pass_index_reg}
-          < hyp_base_reg[CNT_W*x+:CNT_W] + hyp_cnt_reg[CNT_W*x+:CNT_W]) begin
+      if ({1'b0, pass_index_reg} >= hyp_base[CNT_W*x+:CNT_W] && {1'b0, pass_index_reg}
+          < hyp_base[CNT_W*x+:CNT_W] + hyp_cnt[CNT_W*x+:CNT_W]) begin
         sel_x = x[2:0];
-        sel_offset = {1'b0, pass_index_reg} - hyp_base_reg[CNT_W*x+:CNT_W];
-        sel_row = hyp_vec_reg[HYP_K_N*x+:HYP_K_N];
+        sel_offset = pass_index_reg[ROW_CNT_W-1:0] - hyp_base[CNT_W*x+:ROW_CNT_W];
+        sel_row = hyp_vec[HYP_K_N*x+:HYP_K_N];
       end
     end
   end
 
   always @(*) begin
     sel_k = 3'd0;
-    seen  = {CNT_W{1'b0}};
+    seen  = {ROW_CNT_W{1'b0}};
     for (k = 0; k < HYP_K_N; k = k + 1) begin
       if (sel_row_reg[k]) begin
         if (seen == sel_offset_reg) begin
@@ -459,7 +561,7 @@ module bpb_mask (
       pass_index_reg <= {`BPB_HYP_W{1'b0}};
       pass_half_reg  <= 1'b0;
       sel_x_reg      <= 3'd0;
-      sel_offset_reg <= {CNT_W{1'b0}};
+      sel_offset_reg <= {ROW_CNT_W{1'b0}};
       sel_row_reg    <= {HYP_K_N{1'b0}};
       sel_k_reg      <= 3'd0;
       delta_reg      <= {COMB_N * `BPB_A{1'b0}};

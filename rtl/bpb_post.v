@@ -47,6 +47,7 @@ module bpb_post (
   reg [`BPB_PM_W-1:0] metric_reg;
   reg res_accept_reg;
   reg [`BPB_PM_W-1:0] res_metric_reg;
+  // Bits 7:3 hold the record's reserved bits and stay zero.
   reg [`BPB_RES_W-1:0] res_fields_reg;
 
   // Descriptor fields of the half being checked

@@ -42,24 +42,18 @@ module bpb_regs_ctx (
     output wire [ `BPB_JD_W-1:0] snapshot
 );
 
-  localparam CFG_MASK = 32'h017F_33FF;
-  localparam [31:0] RESET_CFG = {
-    7'd0,
-    `BPB_RST_SEARCH,
-    1'b0,
-    `BPB_RST_DEPTH,
-    `BPB_RST_LSIZE,
-    2'd0,
-    `BPB_RST_LMAX,
-    2'd0,
-    `BPB_RST_CELL
+  // CFG keeps its fields only, search, depth, list size, Lmax and cell in this
+  // order. The reserved bits of the register read as zero.
+  localparam CFG_W = 1 + 3 + `BPB_LSIZE_W + `BPB_LMAX_W + `BPB_CELL_W;
+  localparam [CFG_W-1:0] RESET_CFG = {
+    `BPB_RST_SEARCH, `BPB_RST_DEPTH, `BPB_RST_LSIZE, `BPB_RST_LMAX, `BPB_RST_CELL
   };
 
-  reg [          31:0] shadow_cfg_reg;
+  reg [     CFG_W-1:0] shadow_cfg_reg;
   reg [           7:0] shadow_nu_reg;
   reg [          31:0] shadow_kmask_reg;
   reg [          31:0] shadow_kval_reg;
-  reg [          31:0] active_cfg_reg;
+  reg [     CFG_W-1:0] active_cfg_reg;
   reg [           7:0] active_nu_reg;
   reg [          31:0] active_kmask_reg;
   reg [          31:0] active_kval_reg;
@@ -68,6 +62,35 @@ module bpb_regs_ctx (
   reg                  clear_pending_reg;
   reg [`BPB_TAG_W-1:0] ref_tag_reg;
   reg                  ref_pending_reg;
+
+  // CFG fields of a register word, and back
+  function [CFG_W-1:0] cfg_fields;
+    // The reserved bits of a written word are dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [31:0] word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      cfg_fields = {
+        word[`BPB_CFG_SEARCH],
+        word[`BPB_CFG_DEPTH],
+        word[`BPB_CFG_LSIZE],
+        word[`BPB_CFG_LMAX],
+        word[`BPB_CFG_CELL]
+      };
+    end
+  endfunction
+
+  function [31:0] cfg_word;
+    input [CFG_W-1:0] fields;
+    begin
+      cfg_word = 32'd0;
+      {cfg_word[`BPB_CFG_SEARCH], cfg_word[`BPB_CFG_DEPTH], cfg_word[`BPB_CFG_LSIZE],
+       cfg_word[`BPB_CFG_LMAX], cfg_word[`BPB_CFG_CELL]} = fields;
+    end
+  endfunction
+
+  wire [31:0] shadow_cfg_word = cfg_word(shadow_cfg_reg);
+  wire [31:0] active_cfg_word = cfg_word(active_cfg_reg);
 
   // Byte-lane merge
   function [31:0] merge;
@@ -83,10 +106,10 @@ module bpb_regs_ctx (
   endfunction
 
   // Commit check
-  wire [`BPB_CELL_W-1:0] chk_cell = shadow_cfg_reg[`BPB_CFG_CELL];
-  wire [`BPB_LMAX_W-1:0] chk_lmax = shadow_cfg_reg[`BPB_CFG_LMAX];
-  wire [`BPB_LSIZE_W-1:0] chk_lsize = shadow_cfg_reg[`BPB_CFG_LSIZE];
-  wire [2:0] chk_depth = shadow_cfg_reg[`BPB_CFG_DEPTH];
+  wire [`BPB_CELL_W-1:0] chk_cell = shadow_cfg_word[`BPB_CFG_CELL];
+  wire [`BPB_LMAX_W-1:0] chk_lmax = shadow_cfg_word[`BPB_CFG_LMAX];
+  wire [`BPB_LSIZE_W-1:0] chk_lsize = shadow_cfg_word[`BPB_CFG_LSIZE];
+  wire [2:0] chk_depth = shadow_cfg_word[`BPB_CFG_DEPTH];
   wire [3:0] nu_count;
   wire nu_multi = (nu_count > 4'd1);
 
@@ -128,7 +151,7 @@ module bpb_regs_ctx (
       ref_pending_reg   <= 1'b1;
     end else begin
       // Shadow writes
-      if (wr_cfg) shadow_cfg_reg <= merge(shadow_cfg_reg, wr_data, wr_strb) & CFG_MASK;
+      if (wr_cfg) shadow_cfg_reg <= cfg_fields(merge(shadow_cfg_word, wr_data, wr_strb));
       if (wr_nu) shadow_nu_reg <= (wr_strb[0] ? wr_data[7:0] : shadow_nu_reg);
       if (wr_kmask) shadow_kmask_reg <= merge(shadow_kmask_reg, wr_data, wr_strb);
       if (wr_kval) shadow_kval_reg <= merge(shadow_kval_reg, wr_data, wr_strb);
@@ -235,22 +258,22 @@ module bpb_regs_ctx (
   assign snapshot[`BPB_JD_CTX]    = {`BPB_CTX_W{1'b0}};
   assign snapshot[`BPB_JD_TAG]    = job_tag;
   assign snapshot[`BPB_JD_GEN]    = generation_reg;
-  assign snapshot[`BPB_JD_CELL]   = active_cfg_reg[`BPB_CFG_CELL];
-  assign snapshot[`BPB_JD_LMAX]   = active_cfg_reg[`BPB_CFG_LMAX];
+  assign snapshot[`BPB_JD_CELL]   = active_cfg_word[`BPB_CFG_CELL];
+  assign snapshot[`BPB_JD_LMAX]   = active_cfg_word[`BPB_CFG_LMAX];
   assign snapshot[`BPB_JD_NU_SET] = active_nu_reg;
-  assign snapshot[`BPB_JD_LSIZE]  = active_cfg_reg[`BPB_CFG_LSIZE];
-  assign snapshot[`BPB_JD_DEPTH]  = active_cfg_reg[`BPB_CFG_DEPTH];
-  assign snapshot[`BPB_JD_SEARCH] = active_cfg_reg[`BPB_CFG_SEARCH];
+  assign snapshot[`BPB_JD_LSIZE]  = active_cfg_word[`BPB_CFG_LSIZE];
+  assign snapshot[`BPB_JD_DEPTH]  = active_cfg_word[`BPB_CFG_DEPTH];
+  assign snapshot[`BPB_JD_SEARCH] = active_cfg_word[`BPB_CFG_SEARCH];
   assign snapshot[`BPB_JD_KMASK]  = snap_kmask;
   assign snapshot[`BPB_JD_KVAL]   = snap_kval;
   assign snapshot[`BPB_JD_CLEAR]  = clear_pending_reg;
 
   // Register views
-  assign shadow_cfg               = shadow_cfg_reg;
+  assign shadow_cfg               = shadow_cfg_word;
   assign shadow_nu                = shadow_nu_reg;
   assign shadow_kmask             = shadow_kmask_reg;
   assign shadow_kval              = shadow_kval_reg;
-  assign active_cfg               = active_cfg_reg;
+  assign active_cfg               = active_cfg_word;
   assign active_nu                = active_nu_reg;
   assign active_kmask             = active_kmask_reg;
   assign active_kval              = active_kval_reg;

@@ -322,8 +322,12 @@ module bpb_rrc (
   end
 
   // Store state
-  reg [STATE_W-1:0] state_reg[0:`BPB_NUM_CTX*SLOTS-1];
-  reg [STATE_W-1:0] state_next[0:`BPB_NUM_CTX*SLOTS-1];
+  // An entry keeps valid, tag bits 8:2 and generation. Slot s only ever holds
+  // tags whose bits 1:0 are s, so those bits come from the slot index.
+  localparam ENTRY_W = STATE_W - SLOT_W;
+
+  reg [ENTRY_W-1:0] state_reg[0:`BPB_NUM_CTX*SLOTS-1];
+  reg [ENTRY_W-1:0] state_next[0:`BPB_NUM_CTX*SLOTS-1];
 
   wire finish = cb_wr_en_reg & cb_last_reg & store_wr_reg & ~kill_reg;
 
@@ -336,7 +340,7 @@ module bpb_rrc (
           state_next[SLOTS*ctx_index+slot_index][0] = 1'b0;
         end
         if (finish & (ctx_reg == ctx_index[`BPB_CTX_W-1:0]) & (own_bank == slot_index[SLOT_W-1:0])) begin
-          state_next[SLOTS*ctx_index+slot_index] = {gen_reg, tag_reg, 1'b1};
+          state_next[SLOTS*ctx_index+slot_index] = {gen_reg, tag_reg[`BPB_TAG_W-1:SLOT_W], 1'b1};
         end
         if (clear_req[ctx_index] | (inval_req & (inval_ctx == ctx_index[`BPB_CTX_W-1:0]) & inval_slots[slot_index])) begin
           state_next[SLOTS*ctx_index+slot_index][0] = 1'b0;
@@ -348,7 +352,7 @@ module bpb_rrc (
   always @(posedge clk) begin
     for (entry = 0; entry < `BPB_NUM_CTX * SLOTS; entry = entry + 1) begin
       if (!rst_n) begin
-        state_reg[entry] <= {STATE_W{1'b0}};
+        state_reg[entry] <= {ENTRY_W{1'b0}};
       end else begin
         state_reg[entry] <= state_next[entry];
       end
@@ -359,7 +363,11 @@ module bpb_rrc (
 
   generate
     for (s = 0; s < `BPB_NUM_CTX * SLOTS; s = s + 1) begin : g_state
-      assign store_state_flat[STATE_W*s+:STATE_W] = state_reg[s];
+      localparam integer SLOT_INT = s % SLOTS;
+      localparam [SLOT_W-1:0] SLOT = SLOT_INT[SLOT_W-1:0];
+      wire [ENTRY_W-1:0] entry_bits = state_reg[s];
+
+      assign store_state_flat[STATE_W*s+:STATE_W] = {entry_bits[ENTRY_W-1:1], SLOT, entry_bits[0]};
     end
   endgenerate
 

@@ -23,6 +23,8 @@ module bpb_scd_chbuf (
 
   reg [WORD_BITS-1:0] half0_reg[0:`BPB_WORDS-1];
   reg [WORD_BITS-1:0] half1_reg[0:`BPB_WORDS-1];
+  // Descriptors are stored whole. The fields with bits that stay zero say why
+  // beside their positions in bpb_defs.vh.
   reg [`BPB_PD_W-1:0] pd_half0_reg;
   reg [`BPB_PD_W-1:0] pd_half1_reg;
 

@@ -95,7 +95,7 @@ module bpb_scd_ctrl (
   reg                            x_last_reg;
 
   reg                            s_valid_reg;
-  reg     [`BPB_PE_PER_PATH-1:0] s_lane_mask_reg;
+  reg     [`BPB_PE_PER_PATH-1:1] s_lane_mask_reg;
   reg                            s_rate0_reg;
   reg                            s_first_reg;
   reg                            s_last_reg;
@@ -111,7 +111,7 @@ module bpb_scd_ctrl (
   wire                           quiet;
   wire                           fork_apply;
   wire                           rate0_apply;
-  reg     [`BPB_PE_PER_PATH-1:0] lane_mask;
+  reg     [`BPB_PE_PER_PATH-1:1] lane_mask;
 
   integer                        path;
 
@@ -309,13 +309,14 @@ module bpb_scd_ctrl (
     end
   end
 
+  // Lanes 15 to 1 of the sum. Lane 0 sums at every level.
   always @(*) begin
     case (x_level_reg)
-      4'd1: lane_mask = 16'h0001;
-      4'd2: lane_mask = 16'h0003;
-      4'd3: lane_mask = 16'h000f;
-      4'd4: lane_mask = 16'h00ff;
-      default: lane_mask = 16'hffff;
+      4'd1: lane_mask = 15'h0000;
+      4'd2: lane_mask = 15'h0001;
+      4'd3: lane_mask = 15'h0007;
+      4'd4: lane_mask = 15'h007f;
+      default: lane_mask = 15'h7fff;
     endcase
   end
 
@@ -372,7 +373,7 @@ module bpb_scd_ctrl (
   assign s_valid         = s_valid_reg;
   assign s_rate0         = s_rate0_reg;
   assign s_first         = s_first_reg;
-  assign s_lane_mask     = s_lane_mask_reg;
+  assign s_lane_mask     = {s_lane_mask_reg, 1'b1};
 
   // Partial-sum updates: a leaf answer with the parents as sources, or the
   // last chunk of a rate-0 node with every path as its own source.

@@ -110,6 +110,7 @@ module bpb_seq (
   reg     [    `BPB_PM_W-1:0] metric_reg        [0:SLOTS-1];
   reg     [    `BPB_NU_W-1:0] nu_reg            [0:SLOTS-1];
   reg     [   `BPB_HYP_W-1:0] hyp_reg           [0:SLOTS-1];
+  // Bits 7:3 hold the record's reserved bits and stay zero.
   reg     [   `BPB_RES_W-1:0] fields_reg        [0:SLOTS-1];
   // Bit j of older_reg[s] is set when the job in slot j came before the one in slot s.
   reg     [        SLOTS-1:0] older_reg         [0:SLOTS-1];

@@ -65,6 +65,8 @@ module bpb_seq_load (
   reg  [                2:0] state_reg;
   reg  [                2:0] state_next;
   reg  [    `BPB_SLOT_W-1:0] slot_reg;
+  // As wide as the record's pass counts, although at most 23 hypotheses leave
+  // bit 5 zero.
   reg  [`BPB_PASS_CNT_W-1:0] num_reg;
   reg  [`BPB_PASS_CNT_W-1:0] pass_reg;
   reg                        half_reg;
