@@ -74,7 +74,8 @@ FORCE:
 # One test: $(call run_test,<name>,<binary>,<plusargs>)
 define run_test
 	@mkdir -p $(RESULTS)
-	@if $(2) +seed=$(SEED) $(subst +, +,$(3)) > $(RESULTS)/$(1).log 2>&1 \
+	@if $(2) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$$(( $(SEED) + 1 )) \
+	    $(subst +, +,$(3)) > $(RESULTS)/$(1).log 2>&1 \
 	    && grep -q '^TEST PASSED' $(RESULTS)/$(1).log; then \
 	  echo "PASS $(1)" | tee $(RESULTS)/$(1).result; \
 	elif echo " $(KNOWN_ISSUES) " | grep -q " $(1) "; then \

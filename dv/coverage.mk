@@ -68,7 +68,8 @@ COV_FORCE:
 # KNOWN or FAIL and the seconds taken. Only a passing run keeps its .dat.
 define cov_run
 	@start=$$(date +%s); \
-	timeout $(COV_TIMEOUT) $(2) +seed=$(COV_SEED) $(3) \
+	timeout $(COV_TIMEOUT) $(2) +seed=$(COV_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$$(( $(COV_SEED) + 1 )) $(3) \
 	  +verilator+coverage+file+$(COV_DIR)/runs/$(1).dat > $(COV_DIR)/runs/$(1).log 2>&1; \
 	exit_code=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \

@@ -32,6 +32,17 @@ module bpb_list_chk (
     input logic [  `BPB_LIST_MAX*`BPB_PM_W-1:0] metric_reg
 );
 
+  // Checks hold off until a first reset has been applied, because the design
+  // and the registers here start from a random state.
+  logic reset_seen;
+  wire  armed = rst_n && reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int PATHS = `BPB_LIST_MAX;
   localparam int PM_W = `BPB_PM_W;
   localparam int PATH_W = `BPB_PATH_W;
@@ -263,92 +274,92 @@ module bpb_list_chk (
 
   // verilog_format: off
   // Input rules
-  a_list_size_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_list_size_range: assert property (@(posedge clk) disable iff (!armed)
       pass_begin |-> begin_list_size inside {[1 : `BPB_LIST_MAX]})
     else $error("%m: list size %0d outside 1 to 8", begin_list_size);
 
-  a_event_in_pass: assert property (@(posedge clk) disable iff (!rst_n)
+  a_event_in_pass: assert property (@(posedge clk) disable iff (!armed)
       leaf_valid || r0_valid || pass_end |-> pass_seen)
     else $error("%m: leaf, rate-0 or pass_end event before the first pass_begin");
 
-  a_begin_alone: assert property (@(posedge clk) disable iff (!rst_n)
+  a_begin_alone: assert property (@(posedge clk) disable iff (!armed)
       pass_begin |-> !leaf_valid && !r0_valid)
     else $error("%m: leaf or rate-0 event in the cycle of pass_begin");
 
-  a_one_event: assert property (@(posedge clk) disable iff (!rst_n)
+  a_one_event: assert property (@(posedge clk) disable iff (!armed)
       !(leaf_valid && r0_valid))
     else $error("%m: leaf and rate-0 event in one cycle");
 
-  a_event_after_answer: assert property (@(posedge clk) disable iff (!rst_n)
+  a_event_after_answer: assert property (@(posedge clk) disable iff (!armed)
       leaf_valid || r0_valid || pass_end |-> !leaf_pending || leaf_done)
     else $error("%m: event before leaf_done of the previous leaf");
 
-  a_info_index: assert property (@(posedge clk) disable iff (!rst_n)
+  a_info_index: assert property (@(posedge clk) disable iff (!armed)
       leaf_valid && leaf_info |-> leaf_info_idx < `BPB_K)
     else $error("%m: information index %0d", leaf_info_idx);
 
-  a_end_after_ack: assert property (@(posedge clk) disable iff (!rst_n)
+  a_end_after_ack: assert property (@(posedge clk) disable iff (!armed)
       pass_end |-> !rank_valid || rank_ack)
     else $error("%m: pass_end while the previous ranking is still held");
 
-  a_ack_with_valid: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ack_with_valid: assert property (@(posedge clk) disable iff (!armed)
       rank_ack |-> rank_valid)
     else $error("%m: rank_ack without rank_valid");
 
   // Leaf handshake
-  a_done_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_once: assert property (@(posedge clk) disable iff (!armed)
       leaf_done |-> leaf_pending)
     else $error("%m: leaf_done with no leaf waiting");
 
-  a_done_in_time: assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_in_time: assert property (@(posedge clk) disable iff (!armed)
       leaf_valid && !pass_begin |-> ##[1:4] (leaf_done || pass_begin))
     else $error("%m: no leaf_done within 4 cycles");
 
-  a_forced_next_cycle: assert property (@(posedge clk) disable iff (!rst_n)
+  a_forced_next_cycle: assert property (@(posedge clk) disable iff (!armed)
       leaf_valid && leaf_forced && !pass_begin |=> leaf_done || pass_begin)
     else $error("%m: forced leaf not answered in the next cycle");
 
-  a_answer_known: assert property (@(posedge clk) disable iff (!rst_n)
+  a_answer_known: assert property (@(posedge clk) disable iff (!armed)
       leaf_done |-> !$isunknown({dec_bits, fork_parent_flat, path_active}))
     else $error("%m: leaf answer unknown");
 
   // Path list
-  a_active_shape: assert property (@(posedge clk) disable iff (!rst_n)
+  a_active_shape: assert property (@(posedge clk) disable iff (!armed)
       active_shape_ok)
     else $error("%m: path_active %b", path_active);
 
-  a_fork_survivors: assert property (@(posedge clk) disable iff (!rst_n)
+  a_fork_survivors: assert property (@(posedge clk) disable iff (!armed)
       fork_answer |-> fork_answer_ok)
     else $error("%m: fork survivors out of order, not the smallest, or with wrong metrics");
 
-  a_forced_answer: assert property (@(posedge clk) disable iff (!rst_n)
+  a_forced_answer: assert property (@(posedge clk) disable iff (!armed)
       forced_answer |-> forced_answer_ok)
     else $error("%m: forced leaf answered with wrong bits, parents or metrics");
 
-  a_rate0_sum: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rate0_sum: assert property (@(posedge clk) disable iff (!armed)
       r0_seen && !leaf_pending |-> rate0_sum_ok)
     else $error("%m: rate-0 sum not added with saturation");
 
   // Outside a fork no path is renumbered, so no active metric may fall.
-  a_metric_never_lower: assert property (@(posedge clk) disable iff (!rst_n)
+  a_metric_never_lower: assert property (@(posedge clk) disable iff (!armed)
       pass_seen && !begin_seen && !fork_answer |-> metrics_not_lower)
     else $error("%m: a path metric fell outside a fork");
 
   // Ranked result
-  a_rank_after_end: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rank_after_end: assert property (@(posedge clk) disable iff (!armed)
       pass_end |=> rank_valid)
     else $error("%m: no rank_valid after pass_end");
 
-  a_rank_held: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rank_held: assert property (@(posedge clk) disable iff (!armed)
       rank_valid && !rank_ack && !pass_end |=>
       rank_valid && $stable({rank_half, rank_count, rank_bits_flat, rank_metric_flat}))
     else $error("%m: ranked result dropped or changed before rank_ack");
 
-  a_rank_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rank_order: assert property (@(posedge clk) disable iff (!armed)
       rank_valid |-> rank_order_ok)
     else $error("%m: ranked metrics not in ascending order");
 
-  a_rank_count: assert property (@(posedge clk) disable iff (!rst_n)
+  a_rank_count: assert property (@(posedge clk) disable iff (!armed)
       rank_valid |-> rank_count inside {[1 : `BPB_LIST_MAX]})
     else $error("%m: rank_count %0d", rank_count);
   // verilog_format: on

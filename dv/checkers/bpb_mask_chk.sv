@@ -28,6 +28,17 @@ module bpb_mask_chk #(
     input logic [`BPB_NUM_CTX*`BPB_NUM_SLOTS*(1+`BPB_TAG_W+`BPB_GEN_W)-1:0] store_state_flat
 );
 
+  // Checks hold off until a first reset has been applied, because the design
+  // and the registers here start from a random state.
+  logic reset_seen;
+  wire  armed = rst_n && reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int COMB_N = `BPB_NUM_SLOTS - 1;
   localparam int ENTRY_W = 1 + `BPB_TAG_W + `BPB_GEN_W;
 
@@ -95,56 +106,56 @@ module bpb_mask_chk #(
 
   // Requests
   a_job_req_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) job_req |-> !job_pending && !pass_req)
+  assert property (@(posedge clk) disable iff (!armed) job_req |-> !job_pending && !pass_req)
   else report_failure("job_req while a job is being set up, or with pass_req");
 
   a_pass_req_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_req |-> job_acked && !pass_pending)
+  assert property (@(posedge clk) disable iff (!armed) pass_req |-> job_acked && !pass_pending)
   else report_failure("pass_req before job_ack or while a pass is being prepared");
 
   a_pass_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_req |-> {1'b0, pass_index} < num_hyp)
+  assert property (@(posedge clk) disable iff (!armed) pass_req |-> {1'b0, pass_index} < num_hyp)
   else report_failure($sformatf("pass_index %0d with %0d hypotheses", pass_index, num_hyp));
 
   // Answers
   a_job_ack_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) job_ack |-> job_pending)
+  assert property (@(posedge clk) disable iff (!armed) job_ack |-> job_pending)
   else report_failure("job_ack without job_req");
 
   a_job_ack_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) job_wait < JOB_LATENCY_MAX)
+  assert property (@(posedge clk) disable iff (!armed) job_wait < JOB_LATENCY_MAX)
   else report_failure($sformatf("no job_ack %0d cycles after job_req", JOB_LATENCY_MAX));
 
   a_num_hyp_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       job_ack |-> job_num_hyp >= 1 && job_num_hyp <= `BPB_HYP_MAX)
   else report_failure($sformatf("job_num_hyp %0d outside 1 to %0d", job_num_hyp, `BPB_HYP_MAX));
 
   a_pass_ready_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_ready |-> pass_pending)
+  assert property (@(posedge clk) disable iff (!armed) pass_ready |-> pass_pending)
   else report_failure("pass_ready without pass_req");
 
   a_pass_ready_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_wait < PASS_LATENCY_MAX)
+  assert property (@(posedge clk) disable iff (!armed) pass_wait < PASS_LATENCY_MAX)
   else report_failure($sformatf("no pass_ready %0d cycles after pass_req", PASS_LATENCY_MAX));
 
   // Descriptor writes
   a_pd_write_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pd_wr_en |-> pass_pending && !pd_written && pd_wr_half == pass_half_seen)
   else report_failure("descriptor write outside a pass, twice, or to the wrong half");
 
   a_pd_written_at_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_ready |-> pd_written)
+  assert property (@(posedge clk) disable iff (!armed) pass_ready |-> pd_written)
   else report_failure("pass_ready before the descriptor was written");
 
   a_pd_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_wr_en |-> !$isunknown(pd_wr_data))
+  assert property (@(posedge clk) disable iff (!armed) pd_wr_en |-> !$isunknown(pd_wr_data))
   else report_failure("descriptor with unknown bits");
 
   // Masks hold from pass_ready until the next request.
   a_masks_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) masks_hold |-> $stable({comb_mask_flat, comb_use}))
+  assert property (@(posedge clk) disable iff (!armed) masks_hold |-> $stable({comb_mask_flat, comb_use}))
   else report_failure("masks or comb_use changed before the next pass_req");
 
   // Combined periods
@@ -173,28 +184,28 @@ module bpb_mask_chk #(
   end
 
   a_comb_generation :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_ready |-> (comb_use & slot_mismatch) == '0)
+  assert property (@(posedge clk) disable iff (!armed) pass_ready |-> (comb_use & slot_mismatch) == '0)
   else
     report_failure($sformatf("pass combines a slot of another tag or generation (use %b)", comb_use
                    ));
 
   a_comb_one_nu :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_ready && comb_use != '0 |-> pass_store_wr)
+  assert property (@(posedge clk) disable iff (!armed) pass_ready && comb_use != '0 |-> pass_store_wr)
   else report_failure("combining in a job with more than one nu");
 
   a_comb_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_ready |-> (comb_use >> (int'(job_desc[`BPB_JD_DEPTH]) - 1)) == '0)
   else report_failure($sformatf("comb_use %b beyond depth %0d", comb_use, job_desc[`BPB_JD_DEPTH]));
 
   a_pass_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_ready |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) pass_ready |-> !$isunknown(
       {pass_nu, pass_store_wr, comb_use, comb_mask_flat}
   ))
   else report_failure("pass outputs unknown at pass_ready");
 
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_ack, pass_ready, pd_wr_en}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({job_ack, pass_ready, pd_wr_en}))
   else report_failure("control output unknown");
 
 endmodule

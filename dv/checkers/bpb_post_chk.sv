@@ -24,6 +24,17 @@ module bpb_post_chk #(
     input logic [             `BPB_RES_W-1:0] res_fields
 );
 
+  // Checks hold off until a first reset has been applied, because the design
+  // and the registers here start from a random state.
+  logic reset_seen;
+  wire  armed = rst_n && reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Failures are counted as well, so that a testbench can refuse to pass
   // in a simulator that goes on after an assertion error.
   int error_count = 0;
@@ -52,37 +63,37 @@ module bpb_post_chk #(
   end
 
   a_res_once :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> rank_valid && !result_given)
+  assert property (@(posedge clk) disable iff (!armed) res_valid |-> rank_valid && !result_given)
   else report_failure("res_valid without ranked paths, or twice for one set");
 
   a_ack_after_res :
-  assert property (@(posedge clk) disable iff (!rst_n) rank_ack |-> rank_valid && (res_valid || result_given))
+  assert property (@(posedge clk) disable iff (!armed) rank_ack |-> rank_valid && (res_valid || result_given))
   else report_failure("rank_ack without a result");
 
   a_ack_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_wait < ACK_LATENCY_MAX)
+  assert property (@(posedge clk) disable iff (!armed) ack_wait < ACK_LATENCY_MAX)
   else report_failure($sformatf("no rank_ack %0d cycles after rank_valid", ACK_LATENCY_MAX));
 
   a_res_half :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_half == rank_half)
+  assert property (@(posedge clk) disable iff (!armed) res_valid |-> res_half == rank_half)
   else
     report_failure($sformatf("result for half %0d while half %0d is ranked", res_half, rank_half));
 
   // The ranked paths hold until rank_ack.
   a_rank_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rank_valid && !rank_ack |=>
+  assert property (@(posedge clk) disable iff (!armed) rank_valid && !rank_ack |=>
       rank_valid && $stable(
       {rank_half, rank_count, rank_bits_flat, rank_metric_flat}
   ))
   else report_failure("ranked paths changed before rank_ack");
 
   a_rank_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rank_valid |-> rank_count >= 1 && rank_count <= `BPB_LIST_MAX)
   else report_failure($sformatf("rank_count %0d", rank_count));
 
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({res_valid, rank_ack}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({res_valid, rank_ack}))
   else report_failure("control output unknown");
 
   // An accepted result agrees with the known bits and the hypothesis.
@@ -103,7 +114,7 @@ module bpb_post_chk #(
   assign flips = $countones(oldest_sfn[`BPB_SFN_W-1:4] ^ sfn[`BPB_SFN_W-1:4]);
 
   a_sfn_hypothesis :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       res_valid && res_accept && span != 2'd0 |->
       oldest_sfn[3:1] == pd[`BPB_PD_HYP_X] && flips == int'(pd[`BPB_PD_HYP_K]))
   else
@@ -111,12 +122,12 @@ module bpb_post_chk #(
                              pd[`BPB_PD_HYP_X], pd[`BPB_PD_HYP_K], span));
 
   a_known_bits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       res_valid && res_accept |-> ((payload ^ pd[`BPB_PD_KVAL]) & pd[`BPB_PD_KMASK]) == '0)
   else report_failure($sformatf("accepted payload %h breaks a known bit", payload));
 
   a_rejected_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       res_valid && !res_accept |-> res_metric == '0 && res_fields == '0)
   else report_failure("rejected pass with a metric or fields");
 

@@ -28,6 +28,17 @@ module bpb_rrc_chk #(
     input logic [                        `BPB_SLOT_W-1:0] own_bank
 );
 
+  // Checks hold off until a first reset has been applied, because the design
+  // and the registers here start from a random state.
+  logic reset_seen;
+  wire  armed = rst_n && reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int SLOTS = `BPB_NUM_SLOTS;
   localparam logic [`BPB_WORD_W-1:0] LAST_WORD = `BPB_WORD_W'(`BPB_WORDS - 1);
 
@@ -74,37 +85,37 @@ module bpb_rrc_chk #(
 
   // Load sequence
   a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !loading_reg || load_done)
+  assert property (@(posedge clk) disable iff (!armed) load_start |-> !loading_reg || load_done)
   else $error("%m: load_start while a load runs");
 
   a_replay_in_load :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_valid |-> loading_reg)
+  assert property (@(posedge clk) disable iff (!armed) rp_valid |-> loading_reg)
   else $error("%m: replay word outside a load");
 
   a_replay_last :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_last |-> rp_valid && rp_word == LAST_WORD)
+  assert property (@(posedge clk) disable iff (!armed) rp_last |-> rp_valid && rp_word == LAST_WORD)
   else $error("%m: rp_last away from word 63");
 
   a_write_in_load :
-  assert property (@(posedge clk) disable iff (!rst_n) cb_wr_en |-> loading_reg)
+  assert property (@(posedge clk) disable iff (!armed) cb_wr_en |-> loading_reg)
   else $error("%m: channel write outside a load");
 
   a_done_after_all_words :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       load_done |-> loading_reg && writes_reg == `BPB_WORDS)
   else $error("%m: load_done after %0d channel words", writes_reg);
 
   // Store
   a_written_slot_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_reg && store_wr_reg |-> !own_valid)
+  assert property (@(posedge clk) disable iff (!armed) s1_valid_reg && store_wr_reg |-> !own_valid)
   else $error("%m: store slot written while valid");
 
   a_combined_generation :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> comb_ok)
+  assert property (@(posedge clk) disable iff (!armed) load_start |-> comb_ok)
   else $error("%m: combines a slot that is invalid, of another tag or of another generation");
 
   a_masks_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_reg |-> comb_mask_flat == mask_snapshot_reg)
+  assert property (@(posedge clk) disable iff (!armed) s2_valid_reg |-> comb_mask_flat == mask_snapshot_reg)
   else $error("%m: combining masks changed during a load");
 
 endmodule

@@ -48,6 +48,17 @@ module bpb_seq_chk (
     input logic                                rq_full
 );
 
+  // Checks hold off until a first reset has been applied, because the design
+  // and the registers here start from a random state.
+  logic reset_seen;
+  wire  armed = rst_n && reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int SLOTS = `BPB_NUM_SLOTS;
   localparam int RELEASE_LIMIT = 72;
   localparam logic [2:0] HALF_FREE = 3'd0;
@@ -173,186 +184,186 @@ module bpb_seq_chk (
 
   // Output stream
   a_tvalid_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !m_axis_tvalid)
   else $error("%m: m_axis_tvalid high in reset");
 
   a_tdata_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata))
   else $error("%m: record changed or withdrawn while waiting");
 
   a_tdata_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid |-> m_axis_tdata == '0)
+  assert property (@(posedge clk) disable iff (!armed) !m_axis_tvalid |-> m_axis_tdata == '0)
   else $error("%m: m_axis_tdata not zero while m_axis_tvalid is low");
 
   a_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tlast)
+  assert property (@(posedge clk) disable iff (!armed) m_axis_tvalid |-> m_axis_tlast)
   else $error("%m: tlast low on a record");
 
   a_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_fire == (m_axis_tvalid && m_axis_tready))
+  assert property (@(posedge clk) disable iff (!armed) rec_fire == (m_axis_tvalid && m_axis_tready))
   else $error("%m: rec_fire is not the handshake");
 
   a_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire |-> rec_status == m_axis_tdata[`BPB_REC_STATUS])
   else $error("%m: rec_status differs from the record");
 
   // An abort that ends no job reports done two cycles after the write.
   a_abort_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_abort_done |-> (rec_fire && m_axis_tdata[`BPB_REC_STATUS] == `BPB_ST_ABORTED) ||
                          $past(abort_cmd, 2))
   else $error("%m: rec_abort_done with no ABORTED record leaving and no abort just before");
 
   // One record per job, after its first beat, in acceptance order per context
   a_records_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) records_reg <= accepted_reg)
+  assert property (@(posedge clk) disable iff (!armed) records_reg <= accepted_reg)
   else $error("%m: more records than jobs");
 
   a_record_of_live_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire |-> live_reg[rq_head] && !recorded_reg[rq_head])
   else $error("%m: record of slot %0d, which has no job waiting for one", rq_head);
 
   a_record_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> !older_waiting)
+  assert property (@(posedge clk) disable iff (!armed) rec_fire |-> !older_waiting)
   else $error("%m: record of slot %0d overtakes an older job of its context", rq_head);
 
   a_record_identity :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire |-> m_axis_tdata[`BPB_REC_CTX] == ctx_reg[rq_head] &&
                    m_axis_tdata[`BPB_REC_TAG] == tag_reg[rq_head] &&
                    m_axis_tdata[`BPB_REC_GEN] == gen_reg[rq_head])
   else $error("%m: record does not carry its job's context, tag and generation");
 
   a_release_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       slot_release |-> live_reg[slot_release_idx] && recorded_reg[slot_release_idx] &&
                        ended_reg[slot_release_idx])
   else $error("%m: slot %0d released before its record and tlast", slot_release_idx);
 
   a_release_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       slot_release |-> !(load_busy_reg && load_slot_reg == slot_release_idx))
   else $error("%m: slot %0d released while a load reads it", slot_release_idx);
 
   // Four slots can wait at most a few cycles for the one release per cycle.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_release_prompt :
-    assert property (@(posedge clk) disable iff (!rst_n) free_wait_reg[s] < 4'd6)
+    assert property (@(posedge clk) disable iff (!armed) free_wait_reg[s] < 4'd6)
     else $error("%m: slot %0d kept after its record, tlast and loads", s);
 
     a_release_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(hold_wait_reg[s]) <= RELEASE_LIMIT)
+    assert property (@(posedge clk) disable iff (!armed) int'(hold_wait_reg[s]) <= RELEASE_LIMIT)
     else $error("%m: slot %0d kept more than %0d cycles after its record and tlast", s, RELEASE_LIMIT);
   end
 
   a_start_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !live_reg[job_start_slot])
+  assert property (@(posedge clk) disable iff (!armed) job_start |-> !live_reg[job_start_slot])
   else $error("%m: first beat on owned slot %0d", job_start_slot);
 
   a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rq_push && rq_full))
+  assert property (@(posedge clk) disable iff (!armed) !(rq_push && rq_full))
   else $error("%m: record queue overflow");
 
   // Handshakes with the neighbours
   a_job_req_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) job_req |-> !mask_busy_reg && !load_busy_reg)
+  assert property (@(posedge clk) disable iff (!armed) job_req |-> !mask_busy_reg && !load_busy_reg)
   else $error("%m: job_req while a job is planned or a load runs");
 
   a_num_hyp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       job_ack |-> job_num_hyp >= 1 && job_num_hyp <= `BPB_HYP_MAX)
   else $error("%m: job_num_hyp %0d out of range", job_num_hyp);
 
   a_pass_req_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_req |-> !pass_busy_reg && !load_busy_reg && !mask_busy_reg)
   else $error("%m: pass_req while a pass is prepared or loaded");
 
   a_load_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !load_busy_reg)
+  assert property (@(posedge clk) disable iff (!armed) load_start |-> !load_busy_reg)
   else $error("%m: load_start while a load runs");
 
   a_replay_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> !replay_busy)
+  assert property (@(posedge clk) disable iff (!armed) replay_start |-> !replay_busy)
   else $error("%m: replay_start while the replay is busy");
 
   a_dec_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> !dec_busy && !dec_abort)
+  assert property (@(posedge clk) disable iff (!armed) dec_start |-> !dec_busy && !dec_abort)
   else $error("%m: dec_start while the decoder is busy or stopping");
 
   // Half states
   for (genvar h = 0; h < 2; h++) begin : g_half
     a_state_known :
-    assert property (@(posedge clk) disable iff (!rst_n) half_state[h] <= HALF_CHECKING)
+    assert property (@(posedge clk) disable iff (!armed) half_state[h] <= HALF_CHECKING)
     else $error("%m: half %0d in unknown state %0d", h, half_state[h]);
 
     a_from_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_FREE |=> half_state[h] inside {HALF_FREE, HALF_LOADING})
     else $error("%m: half %0d left FREE for state %0d", h, half_state[h]);
 
     a_from_loading :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_LOADING |=> half_state[h] inside {HALF_LOADING, HALF_FULL, HALF_FREE})
     else $error("%m: half %0d left LOADING for state %0d", h, half_state[h]);
 
     a_from_full :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_FULL |=> half_state[h] inside {HALF_FULL, HALF_DECODING, HALF_FREE})
     else $error("%m: half %0d left FULL for state %0d", h, half_state[h]);
 
     a_from_decoding :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_DECODING |=> half_state[h] inside {HALF_DECODING, HALF_CHECKING, HALF_FREE})
     else $error("%m: half %0d left DECODING for state %0d", h, half_state[h]);
 
     a_from_checking :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_CHECKING |=> half_state[h] inside {HALF_CHECKING, HALF_FREE})
     else $error("%m: half %0d left CHECKING for state %0d", h, half_state[h]);
 
     // The descriptor of a half is written only when the half was free.
     a_pass_req_on_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         pass_req && pass_half == h |-> half_state[h] == HALF_LOADING && $past(half_state[h]) == HALF_FREE)
     else $error("%m: pass_req on half %0d, which was not free", h);
 
     a_checking_freed_by_result :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_CHECKING && !(res_valid && res_half == h) |=> half_state[h] != HALF_FREE)
     else $error("%m: half %0d freed before bpb_post reported its pass", h);
 
     a_decoding_freed_when_stopped :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         half_state[h] == HALF_DECODING && !(half_drop[h] && !dec_busy) |=> half_state[h] != HALF_FREE)
     else $error("%m: half %0d freed while its pass still decodes", h);
 
     a_dec_start_full :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         dec_start && dec_half == h |-> half_state[h] == HALF_DECODING && $past(half_state[h]) == HALF_FULL)
     else $error("%m: dec_start on half %0d, which was not full", h);
 
     a_result_checking :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         res_valid && res_half == h |-> half_state[h] == HALF_CHECKING)
     else $error("%m: result for half %0d, which is not being checked", h);
   end
 
   a_one_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(half_state[0] == HALF_DECODING && half_state[1] == HALF_DECODING))
   else $error("%m: both halves decoding");
 
   a_pass_end_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_end |-> half_state[0] == HALF_DECODING || half_state[1] == HALF_DECODING)
   else $error("%m: pass_end with no half decoding");
 
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !$isunknown({m_axis_tvalid, job_req, pass_req, load_start, replay_start, dec_start, dec_abort,
                    slot_release, rec_fire, rec_abort_done}))
   else $error("%m: control output unknown");

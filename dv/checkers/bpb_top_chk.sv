@@ -28,6 +28,17 @@ module bpb_top_chk (
     input logic [   `BPB_PD_W-1:0] pd_half1
 );
 
+  // Checks hold off until a first reset has been applied, because the design
+  // and the registers here start from a random state.
+  logic reset_seen;
+  wire  armed = rst_n && reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int CTXS = `BPB_NUM_CTX;
   localparam int DEPTH = 8;
   localparam int PASSES = 32;
@@ -210,20 +221,20 @@ module bpb_top_chk (
 
   // One record per accepted job, in acceptance order within a context
   a_job_room :
-  assert property (@(posedge clk) disable iff (!rst_n) first_beat |-> count_reg[beat_ctx] < 4'(DEPTH))
+  assert property (@(posedge clk) disable iff (!armed) first_beat |-> count_reg[beat_ctx] < 4'(DEPTH))
   else $error("%m: more than %0d jobs of context %0d in flight", DEPTH, beat_ctx);
 
   a_record_of_job :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_fire |-> count_reg[rec_ctx] != 0)
+  assert property (@(posedge clk) disable iff (!armed) rec_fire |-> count_reg[rec_ctx] != 0)
   else $error("%m: record of context %0d, which has no job in flight", rec_ctx);
 
   a_record_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire |-> rec_status >= `BPB_ST_DECODED && rec_status <= `BPB_ST_MALFORMED)
   else $error("%m: record status %0d", rec_status);
 
   a_record_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire && count_reg[rec_ctx] != 0 |-> rec_tag == job_tag_reg[rec_ctx][rd_ptr_reg[rec_ctx]])
   else
     $error(
@@ -234,7 +245,7 @@ module bpb_top_chk (
     );
 
   a_record_generation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire && count_reg[rec_ctx] != 0 |-> rec_gen == job_gen_reg[rec_ctx][rd_ptr_reg[rec_ctx]])
   else
     $error(
@@ -247,7 +258,7 @@ module bpb_top_chk (
 
   // An accepted combined pass decoded an SFN that fits its hypothesis
   a_pass_oldest_sfn :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_fire && pass_span != 2'd0 |-> pass_oldest[3:1] == pass_x)
   else
     $error(
@@ -259,7 +270,7 @@ module bpb_top_chk (
     );
 
   a_pass_flips :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pass_fire && pass_span != 2'd0 |-> $countones(
       pass_oldest[9:4] ^ pass_sfn[9:4]
   ) == pass_k)
@@ -267,7 +278,7 @@ module bpb_top_chk (
 
   // A DECODED record reports one of its job's accepted passes
   a_decoded_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rec_fire && rec_status == `BPB_ST_DECODED |-> rec_known_pass)
   else
     $error(

@@ -187,7 +187,8 @@ def run_one(row, seed, timeout):
         result = "no build"
     else:
         try:
-            test = subprocess.run([os.path.join(work, "obj", "Vtb"), f"+seed={seed}"],
+            test = subprocess.run([os.path.join(work, "obj", "Vtb"), f"+seed={seed}",
+                                   "+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"],
                                   cwd=work, capture_output=True, text=True, timeout=timeout)
             passed = test.returncode == 0 and "TEST PASSED" in test.stdout
             result = "survived" if passed else "killed"

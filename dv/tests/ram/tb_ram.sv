@@ -10,6 +10,7 @@ module ram_2p_bench #(
     parameter int RANDOM_CYCLES = 3000
 ) (
     input  logic clk,
+    input  logic rst_n,
     output logic done,
     output int   error_count
 );
@@ -34,7 +35,7 @@ module ram_2p_bench #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk    (clk),
-      .rst_n  (1'b1),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
@@ -86,6 +87,7 @@ module ram_2p_bench #(
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed + WIDTH));
     end
+    wait (rst_n);
 
     // Fill, reading back the word written two cycles before
     for (int index = 0; index < DEPTH + 2; index++) begin
@@ -123,6 +125,7 @@ module ram_1p_bench #(
     parameter int RANDOM_CYCLES = 4000
 ) (
     input  logic clk,
+    input  logic rst_n,
     output logic done,
     output int   error_count
 );
@@ -146,7 +149,7 @@ module ram_1p_bench #(
 
   bpb_ram_1p u_dut (
       .clk    (clk),
-      .rst_n  (1'b1),
+      .rst_n  (rst_n),
       .en     (en),
       .we     (we),
       .addr   (addr),
@@ -193,6 +196,7 @@ module ram_1p_bench #(
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed + 1));
     end
+    wait (rst_n);
 
     // Fill every word in full
     for (int index = 0; index < DEPTH; index++) begin
@@ -245,6 +249,7 @@ module tb_ram;
   localparam int TIMEOUT_CYCLES = 20000;
 
   logic clk;
+  logic rst_n = 1'b0;
   logic done_32, done_16, done_8, done_1p;
   int errors_32, errors_16, errors_8, errors_1p;
 
@@ -253,10 +258,16 @@ module tb_ram;
     forever #5 clk = ~clk;
   end
 
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
   ram_2p_bench #(
       .WIDTH(32)
   ) u_bench_32 (
       .clk        (clk),
+      .rst_n      (rst_n),
       .done       (done_32),
       .error_count(errors_32)
   );
@@ -265,6 +276,7 @@ module tb_ram;
       .WIDTH(16)
   ) u_bench_16 (
       .clk        (clk),
+      .rst_n      (rst_n),
       .done       (done_16),
       .error_count(errors_16)
   );
@@ -274,12 +286,14 @@ module tb_ram;
       .WIDTH(8)
   ) u_bench_8 (
       .clk        (clk),
+      .rst_n      (rst_n),
       .done       (done_8),
       .error_count(errors_8)
   );
 
   ram_1p_bench u_bench_1p (
       .clk        (clk),
+      .rst_n      (rst_n),
       .done       (done_1p),
       .error_count(errors_1p)
   );
