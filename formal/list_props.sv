@@ -84,8 +84,9 @@ module list_props (
   always @(*) assume (rst_n == started);
 `endif
 
-  // bpb_scd rules: one leaf at a time, events only inside a pass, legal
-  // LLRs and zero inputs on inactive paths.
+  // bpb_scd rules: one leaf at a time and events only inside a pass. The
+  // LLRs and rate-0 sums of inactive paths are left free, as is the most
+  // negative LLR code, because bpb_list must cope with them.
 `ifdef FORK_STEP
   logic pass_seen = 1'b1;
   logic leaf_pending = 1'b0;
@@ -119,13 +120,6 @@ module list_props (
     if (leaf_valid && leaf_info) assume (leaf_info_idx < K);
     if (pass_end) assume (!rank_valid || rank_ack);
     if (rank_ack) assume (rank_valid);
-    for (int p = 0; p < PATHS; p++) begin
-      assume (leaf_llr_flat[p*INT_W+:INT_W] != {1'b1, {(INT_W - 1) {1'b0}}});
-      if (!path_active[p]) begin
-        assume (leaf_llr_flat[p*INT_W+:INT_W] == '0);
-        assume (r0_sum_flat[p*PM_W+:PM_W] == '0);
-      end
-    end
   end
 
   // Candidates of a fork as the specification builds them, taken when the leaf is offered

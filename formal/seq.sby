@@ -1,9 +1,11 @@
 # bpb_seq with its neighbours as bounded free responders at small sizes
-# (two contexts, at most two passes per job), bounded from reset: records
-# to depth 18, stream to 22, order to 15, abort to 18, and progress (record
-# within 26 cycles of tlast) to 32. order_short repeats order with one
-# pass per job and no backpressure to depth 22, and abort_done checks the
-# answer to an abort that ends no job to depth 12.
+# (two contexts, at most two passes per job, one or two cycles per answer),
+# bounded from reset. Each depth reaches the events that its property needs,
+# which formal/cover/seq.sby finds: records to depth 19, stream to 22, order
+# to 15, abort to 18, abort_done to 18, and progress (record within 26 cycles
+# of tlast) to 32. order_short repeats order with one pass per job and no
+# backpressure to depth 30, the first depth at which two decoded records of
+# one context can leave.
 [tasks]
 records
 stream
@@ -15,13 +17,13 @@ abort_done
 
 [options]
 mode bmc
-records: depth 18
+records: depth 19
 stream: depth 22
 order: depth 15
-order_short: depth 22
+order_short: depth 30
 abort: depth 18
 progress: depth 32
-abort_done: depth 12
+abort_done: depth 18
 
 [engines]
 smtbmc bitwuzla

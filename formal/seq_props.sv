@@ -425,6 +425,62 @@ module seq_props (
   end
 `endif
 
+`ifdef COVER_DEPTHS
+  // Events that the bounded tasks must reach within their depths: a record
+  // with a younger job of its context waiting, and on jobs that went through
+  // the decoder a record, one held by backpressure, an abort that cuts a
+  // running pass, an abort that ends no job while a pass decodes, and with
+  // one pass per job two such records of one context.
+  logic                    decoded_rec;
+  logic [`BPB_NUM_CTX-1:0] decoded_seen;
+  logic                    dec_abort_seen;
+  logic                    idle_abort_seen;
+  logic [             1:0] idle_abort_delay;
+  logic                    same_ctx_waiting;
+
+  assign decoded_rec = rec_fire && rec_status >= `BPB_ST_DECODED &&
+      rec_status <= `BPB_ST_EXHAUSTED;
+
+  always @(*) begin
+    same_ctx_waiting = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (awaiting[s] && SLOT_W'(s) != head && job_ctx[s] == job_ctx[head]) same_ctx_waiting = 1'b1;
+    end
+    idle_abort_seen = abort_cmd && dec_busy && !(job_start && job_start_ctx == abort_ctx);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (awaiting[s] && job_ctx[s] == abort_ctx && !queued[s] && !must_abort[s]) begin
+        idle_abort_seen = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decoded_seen     <= '0;
+      dec_abort_seen   <= 1'b0;
+      idle_abort_delay <= 2'b00;
+    end else begin
+      if (decoded_rec) decoded_seen[job_ctx[head]] <= 1'b1;
+      if (dec_abort) dec_abort_seen <= 1'b1;
+      idle_abort_delay <= {idle_abort_delay[0], idle_abort_seen};
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+`ifdef SHORT_JOBS
+      cover (decoded_rec && decoded_seen[job_ctx[head]]);
+`else
+      cover (rec_fire && same_ctx_waiting);
+      cover (decoded_rec);
+      cover (decoded_rec && past_wait);
+      cover (rec_fire && must_abort[head] && dec_abort_seen);
+      cover (idle_abort_delay[1] && rec_abort_done);
+`endif
+    end
+  end
+`endif
+
   always @(*) begin
     if (started) begin
 `ifdef CHECK_RECORDS

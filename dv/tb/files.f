@@ -11,6 +11,11 @@ dv/checkers/bpb_rrc_chk.sv
 dv/checkers/bpb_scd_chk.sv
 dv/checkers/bpb_seq_chk.sv
 dv/checkers/bpb_top_chk.sv
+dv/checkers/bpb_ingest_formal_chk.sv
+dv/checkers/bpb_list_formal_chk.sv
+dv/checkers/bpb_regs_formal_chk.sv
+dv/checkers/bpb_seq_formal_chk.sv
+dv/checkers/bpb_seq_recq_formal_chk.sv
 dv/model/bpb_model_pkg.sv
 dv/tb/bpb_sys_if.sv
 dv/tb/bpb_llr_if.sv

@@ -5,4 +5,5 @@ rtl/bpb_gold.v
 rtl/bpb_ingest.v
 dv/checkers/bpb_ram_chk.sv
 dv/checkers/bpb_ingest_chk.sv
+dv/checkers/bpb_ingest_formal_chk.sv
 dv/tests/ingest/tb_ingest.sv
