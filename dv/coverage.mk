@@ -1,4 +1,4 @@
-# Line and branch coverage of the RTL, measured with Verilator
+# Line and branch coverage of the RTL and the test plan's cover points, measured with Verilator
 
 ifndef BPB_COVERAGE_MK
 BPB_COVERAGE_MK := 1
@@ -21,7 +21,14 @@ COV_BUILD_THREADS ?= 2
 COV_TIMEOUT ?= 1800
 COV_MIN_LINE ?= 90
 COV_MIN_BRANCH ?= 90
-COV_MIN_BINS ?= 0
+
+# Cover points of the test plan. Each must be in the coverage data, and each
+# of their bins must be hit or waived.
+COV_COVER_POINTS := cg_ending.cp_ending \
+  cg_decode.cp_list_size cg_decode.cp_depth cg_decode.cp_periods \
+  cg_decode.cp_lmax cg_decode.cp_nu cg_decode.x_lmax_nu cg_decode.cp_search \
+  cg_inject.cp_kind cg_inject.cp_length cg_inject.x_kind_length \
+  cg_corner.cp_corner cg_abort.cp_position cg_flow.cp_backpressure cg_reset.cp_reset
 COV_WAIVERS ?= dv/coverage_waivers.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -118,7 +125,8 @@ cov-report:
 	echo "coverage: $$(echo $$dat_files | wc -w) runs merged into $(COV_DIR)/merged.dat"; \
 	python3 dv/scripts/coverage_report.py $(COV_DIR)/merged.dat --waivers $(COV_WAIVERS) \
 	  --rtl-list rtl/bpb_top.f --out $(COV_DIR) \
-	  --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) --min-bins $(COV_MIN_BINS) \
+	  --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) \
+	  --cover-points $(COV_COVER_POINTS) --runs $$dat_files \
 	  || status=1; \
 	if [ -f $(COV_DIR)/start ]; then \
 	  echo "coverage: $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s in all"; \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and covergroup figures from a merged Verilator coverage file."""
+"""Line and branch figures and cover point bins from merged Verilator coverage."""
 
 import argparse
 import re
@@ -8,6 +8,7 @@ from pathlib import Path
 
 RTL_FILE = re.compile(r"^rtl/[^/]+\.(v|vh)$")
 CODE_TYPES = ("line", "branch")
+BIN_TYPES = ("covergroup", "user")
 POINT_CLASSES = ("all", "line", "branch", "if", "else", "case", "elsif", "block",
                  "cond_then", "cond_else", "bin")
 
@@ -22,14 +23,15 @@ class Point:
         self.line = int(fields["l"])
         self.column = int(fields.get("n", "0"))
         self.kind = fields["t"]
-        if self.kind == "covergroup":
+        if self.kind in BIN_TYPES:
+            self.comment = bin_name(fields)
             self.kind = "bin"
-            self.comment = fields.get("h", fields.get("bin", ""))
         else:
             self.comment = fields.get("o", "")
         self.span = fields.get("S", str(self.line))
         self.count = 0
         self.waiver = None
+        self.runs = []
 
     # Parameterized copies of a module carry their own page and hierarchy, so
     # the source position alone names a code point.
@@ -40,6 +42,25 @@ class Point:
         if self.kind == "bin":
             return self.comment
         return f"{self.kind} {self.comment} (lines {self.span}, column {self.column})"
+
+    # A bin is named covergroup.coverpoint.bin
+    def cover_point(self):
+        return self.comment.rsplit(".", 1)[0]
+
+    def bin(self):
+        return self.comment.rsplit(".", 1)[1]
+
+
+# Verilator names a covergroup of a class __vlAnonCG_<name>. A cover property
+# is named by its hierarchy, which becomes cover_property.<hierarchy>.<label>.
+def bin_name(fields):
+    if fields["t"] == "user":
+        return f"cover_property.{fields.get('h', '')}.{fields.get('o', '')}"
+    name = fields.get("h", "")
+    name = re.sub(r"^__vlAnonCG_", "", name)
+    if name.count(".") < 2:
+        raise ReportError(f"covergroup bin '{name}' is not named covergroup.coverpoint.bin")
+    return name
 
 
 # Coverage file
@@ -78,9 +99,12 @@ def read_points(path):
             if fields["t"] in CODE_TYPES:
                 if not RTL_FILE.match(fields["f"]):
                     continue
-            elif fields["t"] != "covergroup":
+            elif fields["t"] not in BIN_TYPES:
                 raise ReportError(f"{where}: point type '{fields['t']}' is not expected")
-            point = Point(fields)
+            try:
+                point = Point(fields)
+            except ReportError as error:
+                raise ReportError(f"{where}: {error}") from None
             merged = points.setdefault(point.key(), point)
             merged.count += int(match.group(2))
     if not header_seen:
@@ -178,12 +202,20 @@ def main():
     parser.add_argument("--out", required=True, help="report directory")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
-    parser.add_argument("--min-bins", type=float, default=0.0)
+    parser.add_argument("--cover-points", nargs="*", default=[],
+                        help="cover points of the test plan, covergroup.coverpoint")
+    parser.add_argument("--runs", nargs="*", default=[],
+                        help="coverage .dat of each run, to name the runs that hit a bin")
     args = parser.parse_args()
 
     try:
         points = read_points(args.coverage)
         waivers = read_waivers(args.waivers)
+        bin_runs = {}
+        for path in args.runs:
+            for point in read_points(path):
+                if point.kind == "bin" and point.count > 0:
+                    bin_runs.setdefault(point.key(), []).append(Path(path).stem)
         shipped = [name for name in Path(args.rtl_list).read_text().split()
                    if RTL_FILE.match(name)]
         source = {}
@@ -240,15 +272,48 @@ def main():
             gaps.append(f"  {point.line:>4}  {point.label():<48} {text[:70]}")
     waived = [f"{p.file}:{p.line} {p.label()}  [{p.waiver.origin}] {p.waiver.reason}"
               for p in sorted((p for p in points if p.waiver is not None), key=Point.key)]
-    bin_rows = [f"{p.count:>8}  {p.comment}" + ("  (waived)" if p.waiver else "")
-                for p in sorted(bins, key=lambda p: p.comment)]
+
+    # Cover points, bin by bin
+    for point in bins:
+        point.runs = sorted(bin_runs.get(point.key(), []))
+        if args.runs and point.count > 0 and not point.runs:
+            problems.append(f"bin {point.comment} is hit in the merged data but in no run")
+    if not bins:
+        problems.append("the coverage data holds no cover point bins")
+    names = sorted({p.cover_point() for p in bins})
+    for name in args.cover_points:
+        if name not in names:
+            problems.append(f"cover point {name} of the test plan is not in the coverage data")
+    unhit = [p for p in bins if p.count == 0 and p.waiver is None]
+    bin_rows = []
+    bin_lines = []
+    for name in names:
+        members = sorted((p for p in bins if p.cover_point() == name), key=lambda p: p.line)
+        counted = [p for p in members if p.waiver is None]
+        hit = sum(1 for p in counted if p.count > 0)
+        waived_count = len(members) - len(counted)
+        title = (f"{name}: {hit} of {len(counted)} bins hit"
+                 + (f", {waived_count} waived" if waived_count else ""))
+        bin_rows.append(title)
+        bin_lines.append(title)
+        for point in members:
+            runs = [run.removeprefix("top_") for run in point.runs]
+            if point.waiver is not None:
+                note = short = f"waived: {point.waiver.reason}"
+            elif point.count == 0:
+                note = short = "NOT HIT"
+            else:
+                note = " ".join(runs)
+                short = " ".join(runs[:4]) + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
+            bin_rows.append(f"  {point.bin():<28} {point.count:>9}  {note}")
+            bin_lines.append(f"  {point.bin():<28} {point.count:>9}  {short}")
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     (out / "summary.txt").write_text(summary + "\n")
     (out / "uncovered.txt").write_text("\n".join(gaps) + "\n")
     (out / "waived.txt").write_text("\n".join(waived) + "\n")
-    (out / "covergroups.txt").write_text("\n".join(bin_rows) + "\n")
+    (out / "cover_points.txt").write_text("\n".join(bin_rows) + "\n")
 
     print(summary)
     print(f"{len(waivers)} waivers, {total['waived']} points waived ({out / 'waived.txt'})")
@@ -256,11 +321,13 @@ def main():
         print(f"uncovered points ({out / 'uncovered.txt'}):")
         print("\n".join(gaps))
     bin_hit, bin_total = tally(bins)["bin"]
-    print(f"covergroup bins: {bin_hit} of {bin_total} hit ({percent(bin_hit, bin_total):.1f} %),"
-          f" {sum(1 for p in bins if p.waiver)} waived ({out / 'covergroups.txt'})")
-    for point in sorted(bins, key=lambda p: p.comment):
-        if point.count == 0 and point.waiver is None:
-            print(f"  bin never hit: {point.comment}")
+    print(f"cover points of the test plan, bin, hits and the runs that hit it"
+          f" ({out / 'cover_points.txt'}):")
+    print("\n".join(bin_lines))
+    print(f"cover point bins: {bin_hit} of {bin_total} hit,"
+          f" {sum(1 for p in bins if p.waiver)} waived")
+    for point in unhit:
+        problems.append(f"bin {point.comment} is not hit and not waived")
 
     line_figure = percent(*total["line"])
     branch_figure = percent(*total["branch"])
@@ -268,9 +335,6 @@ def main():
         problems.append(f"line coverage {line_figure:.1f} % is under {args.min_line:g} %")
     if branch_figure < args.min_branch:
         problems.append(f"branch coverage {branch_figure:.1f} % is under {args.min_branch:g} %")
-    if percent(bin_hit, bin_total) < args.min_bins:
-        problems.append(f"covergroup bins {percent(bin_hit, bin_total):.1f} % hit,"
-                        f" under {args.min_bins:g} %")
     for problem in problems:
         print(f"coverage: {problem}", file=sys.stderr)
     return 1 if problems else 0

@@ -15,6 +15,39 @@ package bpb_tb_pkg;
     INJ_ABORT = 4
   } bpb_inject_e;
 
+  // Events of the test plan's cover points
+  typedef enum int {
+    CORNER_COMMIT_FIRST_BEAT = 0,
+    CORNER_COMMIT_LAST_BEAT  = 1,
+    CORNER_SFN_WRAP          = 2,
+    CORNER_WRONG_HYPOTHESIS  = 3,
+    CORNER_ALL_ZERO          = 4,
+    CORNER_FULL_SCALE        = 5
+  } bpb_corner_e;
+
+  typedef enum int {
+    ABORT_FIRST_BEAT     = 0,
+    ABORT_STREAMING      = 1,
+    ABORT_OLDEST         = 2,
+    ABORT_QUEUED         = 3,
+    ABORT_NO_JOB         = 4,
+    ABORT_ENDED_NORMALLY = 5
+  } bpb_abort_position_e;
+
+  typedef enum int {
+    FLOW_RECORD_STALLED = 0,
+    FLOW_INPUT_STALLED  = 1
+  } bpb_flow_e;
+
+  typedef enum int {
+    RESET_STREAMING        = 0,
+    RESET_IN_FLIGHT        = 1,
+    RESET_DECODING         = 2,
+    RESET_RECORD_WAITING   = 3,
+    RESET_BEAT_FIRST_CYCLE = 4,
+    RESET_APB_FIRST_CYCLE  = 5
+  } bpb_reset_event_e;
+
   function automatic bit [11:0] ctx_reg(int ctx, bit [5:0] offset);
     return `BPB_REG_CTX_BASE + 12'(ctx) * `BPB_REG_CTX_STRIDE + 12'(offset);
   endfunction
@@ -399,8 +432,12 @@ package bpb_tb_pkg;
     bit post_reset_edge;
     bit post_reset_beat;
     bit post_reset_apb;
-    int hits[5][5];
+    int hits[5][6];
     bpb_ledger_entry unsampled[$];
+    int abort_position[int];
+    int aborts_seen;
+    bit record_stalled;
+    bit input_stalled;
     bpb_write_note write_notes[$];
     int payload_same;
     int payload_other;
@@ -418,11 +455,12 @@ package bpb_tb_pkg;
         bins abort = {INJ_ABORT};
       }
       cp_length: coverpoint length {
-        bins short_job = {[1 : 106]};
+        bins one_beat = {1};
+        bins beats_2_106 = {[2 : 106]};
         bins beats_107 = {107};
         bins beats_108 = {108};
         bins beats_109 = {109};
-        bins long_job = {[110 : $]};
+        bins beats_110_up = {[110 : $]};
       }
       x_kind_length: cross cp_kind, cp_length{
         ignore_bins none_other = binsof (cp_kind.none) && !binsof (cp_length.beats_108);
@@ -432,12 +470,95 @@ package bpb_tb_pkg;
         ignore_bins long_other = binsof (cp_kind.long_tlast) && binsof (cp_length) intersect {
           [1 : 108]
         };
+        ignore_bins tuser_one = binsof (cp_kind.tuser_change) && binsof (cp_length.one_beat);
+      }
+    endgroup
+
+    covergroup cg_ending with function sample (int status);
+      cp_ending: coverpoint status {
+        bins decoded = {END_DECODED};
+        bins crc_fail = {END_CRC_FAIL};
+        bins exhausted = {END_EXHAUSTED};
+        bins aborted = {END_ABORTED};
+        bins malformed = {END_MALFORMED};
+      }
+    endgroup
+
+    // Jobs whose record came from the decoder. search is -1 for a job with
+    // a single pass to run, where the mode makes no difference.
+    covergroup cg_decode with function sample (
+        int list_size, int depth, int periods, int lmax, int nu_count, int search
+    );
+      cp_list_size: coverpoint list_size {
+        bins list_1 = {1};
+        bins list_2 = {2};
+        bins list_3 = {3};
+        bins list_4 = {4};
+        bins list_5 = {5};
+        bins list_6 = {6};
+        bins list_7 = {7};
+        bins list_8 = {8};
+      }
+      cp_depth: coverpoint depth {
+        bins depth_1 = {1}; bins depth_2 = {2}; bins depth_3 = {3}; bins depth_4 = {4};
+      }
+      cp_periods: coverpoint periods {
+        bins periods_1 = {1}; bins periods_2 = {2}; bins periods_3 = {3}; bins periods_4 = {4};
+      }
+      cp_lmax: coverpoint lmax {bins lmax_4 = {4}; bins lmax_8 = {8}; bins lmax_64 = {64};}
+      cp_nu: coverpoint nu_count {bins known = {1}; bins searched = {[2 : 8]};}
+      x_lmax_nu: cross cp_lmax, cp_nu;
+      cp_search: coverpoint search {bins stop_at_first = {0}; bins exhaustive = {1};}
+    endgroup
+
+    covergroup cg_corner with function sample (int corner);
+      cp_corner: coverpoint corner {
+        bins commit_first_beat = {CORNER_COMMIT_FIRST_BEAT};
+        bins commit_last_beat = {CORNER_COMMIT_LAST_BEAT};
+        bins sfn_wrap = {CORNER_SFN_WRAP};
+        bins wrong_hypothesis_crc = {CORNER_WRONG_HYPOTHESIS};
+        bins all_zero_llrs = {CORNER_ALL_ZERO};
+        bins full_scale_llrs = {CORNER_FULL_SCALE};
+      }
+    endgroup
+
+    covergroup cg_abort with function sample (int position);
+      cp_position: coverpoint position {
+        bins first_beat = {ABORT_FIRST_BEAT};
+        bins streaming = {ABORT_STREAMING};
+        bins oldest = {ABORT_OLDEST};
+        bins queued = {ABORT_QUEUED};
+        bins no_job = {ABORT_NO_JOB};
+        bins ended_normally = {ABORT_ENDED_NORMALLY};
+      }
+    endgroup
+
+    covergroup cg_flow with function sample (int flow);
+      cp_backpressure: coverpoint flow {
+        bins record_stalled = {FLOW_RECORD_STALLED}; bins input_stalled = {FLOW_INPUT_STALLED};
+      }
+    endgroup
+
+    covergroup cg_reset with function sample (int event_kind);
+      cp_reset: coverpoint event_kind {
+        bins streaming = {RESET_STREAMING};
+        bins jobs_in_flight = {RESET_IN_FLIGHT};
+        bins decoding = {RESET_DECODING};
+        bins record_waiting = {RESET_RECORD_WAITING};
+        bins beat_first_cycle = {RESET_BEAT_FIRST_CYCLE};
+        bins apb_first_cycle = {RESET_APB_FIRST_CYCLE};
       }
     endgroup
 
     function new();
       model = new();
       cg_inject = new();
+      cg_ending = new();
+      cg_decode = new();
+      cg_corner = new();
+      cg_abort = new();
+      cg_flow = new();
+      cg_reset = new();
       max_errors = 20;
       verbose = $test$plusargs("verbose");
     endfunction
@@ -457,9 +578,10 @@ package bpb_tb_pkg;
     endfunction
 
     static function int length_bin(int beats);
-      if (beats <= 106) return 0;
-      if (beats >= 110) return 4;
-      return beats - 106;
+      if (beats <= 1) return 0;
+      if (beats <= 106) return 1;
+      if (beats >= 110) return 5;
+      return beats - 105;
     endfunction
 
     // A job is counted once its record has left and its tlast has passed
@@ -487,6 +609,7 @@ package bpb_tb_pkg;
                e.record,
                e.apb
                ));
+        if (!post_reset_edge && outstanding() > 0) cover_reset(e);
         reset();
         post_reset_edge = 1;
         return;
@@ -496,6 +619,8 @@ package bpb_tb_pkg;
       if (was_reset) begin
         post_reset_beat = e.beat;
         post_reset_apb  = e.apb;
+        if (e.beat) cg_reset.sample(RESET_BEAT_FIRST_CYCLE);
+        if (e.apb) cg_reset.sample(RESET_APB_FIRST_CYCLE);
       end
 
       if (irq && !irq_last) irq_rise_cycle = e.cycle;
@@ -536,13 +661,23 @@ package bpb_tb_pkg;
         note.beat = !e.beat ? -1 : (model.streaming == null ? 0 : model.streaming.beat_count);
         note.stream_ctx = !e.beat ? -1 : int'(e.tuser[2:0]);
         write_notes.push_back(note);
+        if (note.cmd[`BPB_CMD_COMMIT] && note.stream_ctx == note.ctx) begin
+          if (first) cg_corner.sample(CORNER_COMMIT_FIRST_BEAT);
+          if (e.tlast && note.beat == BEATS - 1) cg_corner.sample(CORNER_COMMIT_LAST_BEAT);
+        end
       end
+      if (e.m_valid && !e.m_ready && !record_stalled) cg_flow.sample(FLOW_RECORD_STALLED);
+      record_stalled = e.m_valid && !e.m_ready;
+      if (!e.tready && !input_stalled) cg_flow.sample(FLOW_INPUT_STALLED);
+      input_stalled = !e.tready;
       if (e.beat && !first_beat_seen) begin
         first_beat_seen  = 1;
         first_beat_cycle = e.cycle;
       end
       job = model.step(e);
       while (model.errors.size() > 0) fail(model.errors.pop_front());
+      cover_aborts();
+      if (e.record && job != null) cover_record(job);
 
       if (first) begin
         bpb_ledger_entry entry;
@@ -604,21 +739,103 @@ package bpb_tb_pkg;
       return model.jobs_in_flight() + (model.streaming != null);
     endfunction
 
-    // Pairs of injection kind and length bin that a full error run must hit
-    static function bit required_bin(int kind, int bin);
+    // Cover points
+
+    // m_axis_tvalid is already low in the first reset edge, so a waiting
+    // record is seen in the stall of the edge before
+    function void cover_reset(bpb_edge e);
+      if (model.streaming != null) cg_reset.sample(RESET_STREAMING);
+      cg_reset.sample(RESET_IN_FLIGHT);
+      if (e.dec_busy) cg_reset.sample(RESET_DECODING);
+      if (record_stalled) cg_reset.sample(RESET_RECORD_WAITING);
+    endfunction
+
+    // Where each job of a new abort command stood at the write
+    function void cover_aborts();
+      while (aborts_seen < model.abort_log.size()) begin
+        bpb_abort_cmd cmd;
+        cmd = model.abort_log[aborts_seen];
+        aborts_seen++;
+        if (cmd.size == 0) cg_abort.sample(ABORT_NO_JOB);
+        for (int i = 0; i < model.ctx_jobs[cmd.ctx].size(); i++) begin
+          bpb_model_job job;
+          job = model.ctx_jobs[cmd.ctx][i];
+          if (job.abort_id != cmd.id) continue;
+          if (job.accept_cycle == cmd.write_cycle) abort_position[job.id] = ABORT_FIRST_BEAT;
+          else if (job.must_abort) abort_position[job.id] = ABORT_STREAMING;
+          else if (i == 0) abort_position[job.id] = ABORT_OLDEST;
+          else abort_position[job.id] = ABORT_QUEUED;
+        end
+      end
+    endfunction
+
+    static function bit llrs_outside(bpb_model_job job, int low, int high);
+      for (int b = 0; b < BEATS; b++) begin
+        for (int k = 0; k < 8; k++) begin
+          int value;
+          value = int'($signed(job.beats[b][6*k+:6]));
+          if (value >= low && value <= high) return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    function void cover_record(bpb_model_job job);
+      int status, lmax, nu_count, search, last;
+      bpb_pass_t combined, alone;
+      status = int'(job.seen[`BPB_REC_STATUS]);
+      cg_ending.sample(status);
+      if (abort_position.exists(job.id)) begin
+        cg_abort.sample(status == END_ABORTED ? abort_position[job.id] : ABORT_ENDED_NORMALLY);
+        abort_position.delete(job.id);
+      end
+      if (job.beat_count == BEATS) begin
+        if (llrs_outside(job, -32, -1) && llrs_outside(job, 1, 31))
+          cg_corner.sample(CORNER_ALL_ZERO);
+        if (llrs_outside(job, -30, 30)) cg_corner.sample(CORNER_FULL_SCALE);
+      end
+
+      // The model's decoder still holds this job's last pass only when it
+      // predicted the ending that was seen
+      if (!job.predicted || status != int'(job.expected[`BPB_REC_STATUS]) ||
+          !(status inside {END_DECODED, END_CRC_FAIL, END_EXHAUSTED}))
+        return;
+      lmax = lmax_value(job.cfg.lmax);
+      nu_count = $countones(job.cfg.nu);
+      search = model.dec.last_passes > 1 ? int'(job.cfg.search) : -1;
+      cg_decode.sample(int'(job.cfg.lsize), int'(job.cfg.depth), job.span + 1, lmax, nu_count,
+                       search);
+      if (job.span == 0) return;
+      if (status == END_DECODED && int'(job.seen[`BPB_REC_SFN]) < 2 * job.span)
+        cg_corner.sample(CORNER_SFN_WRAP);
+      last = int'(job.seen[`BPB_REC_PASSES_RUN]) - 1;
+      if (last < 0 || last >= model.dec.hyp_x.size()) return;
+      combined = model.dec.check(job, job.span, model.dec.hyp_x[last], model.dec.hyp_k[last]);
+      alone = model.dec.check(job, 0, 0, 0);
+      if (alone.accepted && !combined.accepted) cg_corner.sample(CORNER_WRONG_HYPOTHESIS);
+    endfunction
+
+    // Pairs of injection kind and length bin that can occur
+    static function bit possible_bin(int kind, int bin);
       case (kind)
-        INJ_SHORT: return bin <= 1;
-        INJ_LONG: return bin >= 3;
-        INJ_TUSER, INJ_ABORT: return bin >= 1 && bin <= 3;
-        default: return 0;
+        INJ_NONE:  return bin == 3;
+        INJ_SHORT: return bin <= 2;
+        INJ_LONG:  return bin >= 4;
+        INJ_TUSER: return bin >= 1;
+        default:   return 1;
       endcase
+    endfunction
+
+    // Pairs that a full error run must hit
+    static function bit required_bin(int kind, int bin);
+      return kind != INJ_NONE && possible_bin(kind, bin);
     endfunction
 
     function int empty_required_bins();
       int empty;
       empty = 0;
       for (int k = 0; k < 5; k++)
-      for (int b = 0; b < 5; b++) if (required_bin(k, b) && hits[k][b] == 0) empty++;
+      for (int b = 0; b < 6; b++) if (required_bin(k, b) && hits[k][b] == 0) empty++;
       return empty;
     endfunction
 
@@ -626,16 +843,12 @@ package bpb_tb_pkg;
     function void report_coverage();
       string names[5] = '{"none", "short", "long", "tuser", "abort"};
       string line;
-      $display("jobs by error injection and length:   <=106    107    108    109  >=110");
+      $display("jobs by error injection and length:      1  2-106    107    108    109  >=110");
       for (int k = 0; k < 5; k++) begin
         line = {"  ", names[k]};
         while (line.len() < 36) line = {line, " "};
-        for (int b = 0; b < 5; b++) begin
-          bit possible;
-          possible = (k == INJ_NONE) ? (b == 2) : (k == INJ_SHORT) ? (b <= 1) :
-                     (k == INJ_LONG) ? (b >= 3) : 1;
-          line = {line, possible ? $sformatf(" %6d", hits[k][b]) : "      -"};
-        end
+        for (int b = 0; b < 6; b++)
+        line = {line, possible_bin(k, b) ? $sformatf(" %6d", hits[k][b]) : "      -"};
         $display("%s", line);
       end
     endfunction
@@ -1232,7 +1445,7 @@ package bpb_tb_pkg;
 
       // Directed jobs for the pairs of kind and length that are still empty
       for (int kind = INJ_SHORT; kind <= INJ_ABORT; kind++) begin
-        for (int bin = 0; bin < 5; bin++) begin
+        for (int bin = 0; bin < 6; bin++) begin
           if (!bpb_scoreboard::required_bin(kind, bin) || sb.hits[kind][bin] != 0) continue;
           directed_error(kind, bin, cells);
         end
@@ -1245,7 +1458,7 @@ package bpb_tb_pkg;
 
     // One job of an error kind with a length in a bin of the cross
     task directed_error(int kind, int bin, int cells[NUM_CTX]);
-      int lengths[5] = '{60, 107, 108, 109, 112};
+      int lengths[6] = '{1, 60, 107, 108, 109, 112};
       int c, length;
       bpb_job_item item;
       c = $urandom_range(3);
@@ -1254,7 +1467,13 @@ package bpb_tb_pkg;
       if (length < BEATS) item.make_short(length);
       if (length > BEATS) item.make_long(length);
       if (kind == INJ_TUSER) item.make_tuser(50, item.tuser() ^ 12'h008);
-      if (kind == INJ_ABORT) begin
+      if (kind == INJ_ABORT && length == 1) begin
+        // A one-beat job ends at once, so it waits behind a job of its
+        // context being decoded and the abort ends both
+        send(bpb_job_item::coded(c, next_tag(c), cells[c], 8, c, $urandom, 8.0, 3.0));
+        send(item);
+        apb.abort(c);
+      end else if (kind == INJ_ABORT) begin
         // Aborted while it streams, so it ends ABORTED whatever its length
         fork
           send(item);
