@@ -44,7 +44,10 @@ TOP_TESTS := \
   abort_beat:+test=abort_beat \
   reset_mid:+test=reset_mid \
   meet:+test=meet \
-  retarget:+test=retarget+jobs=400
+  retarget:+test=retarget+jobs=400 \
+  known_unfrozen:+test=known_unfrozen \
+  abort_ports:+test=abort_ports \
+  retarget_loss:+test=retarget_loss+jobs=300
 
 # Tests that fail today, each with its reason in dv/known_issues.txt
 KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')
@@ -98,6 +101,11 @@ endef
 
 test-top: $(BUILD)/vl/top/Vtb
 	$(foreach t,$(TOP_TESTS),$(call run_top,$(t)))
+
+# Retargeting over the requirements' 10,000 jobs, outside CI
+.PHONY: retarget-full
+retarget-full: $(BUILD)/vl/top/Vtb
+	$(call run_test,top_retarget_full,$(BUILD)/vl/top/Vtb,+test=retarget_loss+jobs=10000)
 
 # Top-level smoke and unit tests again in the team simulator
 test-sim:

@@ -24,4 +24,5 @@ dv/tb/bpb_apb_if.sv
 dv/tb/bpb_probe_if.sv
 dv/tb/bpb_tb_pkg.sv
 dv/tb/bpb_ctrl_pkg.sv
+dv/tb/bpb_gap_pkg.sv
 dv/tb/tb_top.sv

@@ -6,6 +6,7 @@ module tb_top;
   import bpb_model_pkg::*;
   import bpb_tb_pkg::*;
   import bpb_ctrl_pkg::*;
+  import bpb_gap_pkg::*;
 
   // 61.44 MHz
   logic clk;
@@ -74,7 +75,7 @@ module tb_top;
     input dec_busy = probe_if.dec_busy;
   endclocking
 
-  bpb_ctrl_env env;
+  bpb_gap_env env;
   longint cycle = 0;
   longint last_activity = 0;
 
