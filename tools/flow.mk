@@ -93,11 +93,13 @@ SYNTH_DONT_USE ?= sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_sighold sg13g2_dfrbp_2
 SYNTH_TIE_HIGH ?= sg13g2_tiehi/L_HI
 SYNTH_TIE_LOW ?= sg13g2_tielo/L_LO
 SYNTH_EFFORT ?=
+SYNTH_KEEP ?=
 SYNTH_ARGS = top=$(SYNTH_TOP) filelist=$(SYNTH_FILELIST) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
   stages=$(SYNTH_STAGES) threads=$(SYNTH_THREADS) reset=$(SYNTH_RESET) \
   tie_high=$(SYNTH_TIE_HIGH) tie_low=$(SYNTH_TIE_LOW) \
   $(addprefix lib=,$(SYNTH_LIBS)) tech_lef=$(SG13G2_TECH_LEF) $(addprefix lef=,$(SYNTH_LEFS)) \
-  $(addprefix dont_use=,$(SYNTH_DONT_USE)) $(if $(SYNTH_EFFORT),effort=$(SYNTH_EFFORT))
+  $(addprefix dont_use=,$(SYNTH_DONT_USE)) $(if $(SYNTH_EFFORT),effort=$(SYNTH_EFFORT)) \
+  $(addprefix keep=,$(SYNTH_KEEP))
 SYNTH_NETLIST = $(SYNTH_DIR)/$(SYNTH_TOP).v
 SYNTH_SUMMARY = $(SYNTH_DIR)/summary.txt
 

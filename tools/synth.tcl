@@ -4,7 +4,7 @@
 # Keys that may repeat collect into lists. A key we don't know stops the run,
 # so a misspelt setting is never dropped without a word.
 set single_keys {top filelist sdc out stages threads reset tie_high tie_low effort}
-set list_keys {lib lef tech_lef dont_use}
+set list_keys {lib lef tech_lef dont_use keep}
 foreach key $list_keys {
   set setting($key) {}
 }
@@ -125,6 +125,13 @@ if {[info exists setting(tie_high)] && [info exists setting(tie_low)]} {
   set_tie_cells -high [split $setting(tie_high) /] -low [split $setting(tie_low) /]
 }
 
+# Kept modules
+# Only for reports by unit. Each kept module is built in place with the times
+# of the whole design.
+if {[llength $setting(keep)] > 0} {
+  set_keep_hierarchy -in_place {*}$setting(keep)
+}
+
 # Design
 set read_options [list -top $setting(top)]
 foreach dir $include_dirs {
@@ -175,4 +182,5 @@ report_tns -max > $out/tns.rpt
 report_checks -path_count 20 > $out/timing.rpt
 report_check_types -violators > $out/drv.rpt
 report_estimate > $out/estimate.rpt
+write_register_record $out/registers.rpt
 write_netlist $out/$setting(top).v

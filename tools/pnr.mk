@@ -1,0 +1,56 @@
+# Layout of one whole instance: synthesis, the stock OpenROAD flow on laypnr,
+# then the pass check
+
+# Tools
+PNR ?= laypnr
+FLOW_HOME ?= /opt/orfs/flow
+
+# Settings
+PNR_CONFIG ?= syn/config.mk
+PNR_CHECK ?= syn/pnr_check.py
+PNR_DIR ?= $(FLOW_BUILD)/pnr
+PNR_CORES ?= 4
+PNR_PLATFORM := ihp-sg13g2
+PNR_VARIANT ?= base
+PNR_WORK = $(abspath $(PNR_DIR))
+PNR_RESULTS = $(PNR_WORK)/results/$(PNR_PLATFORM)/$(SYNTH_TOP)/$(PNR_VARIANT)
+PNR_REPORTS = $(PNR_WORK)/reports/$(PNR_PLATFORM)/$(SYNTH_TOP)/$(PNR_VARIANT)
+PNR_LOGS = $(PNR_WORK)/logs/$(PNR_PLATFORM)/$(SYNTH_TOP)/$(PNR_VARIANT)
+
+# The flow would otherwise run its own synthesis. Our netlist and SDC are
+# copied in as its 1_2_yosys.v and 1_2_yosys.sdc and marked old with -o, so it
+# starts from 1_synth.
+# MAKEFLAGS is cleared so that our command-line variables stay out of the flow.
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+  $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  WORK_HOME=$(PNR_WORK) \
+  FLOW_VARIANT=$(PNR_VARIANT) \
+  OPENROAD_EXE=$$(command -v $(PNR)) \
+  NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_NETLIST)) \
+  -o $(PNR_RESULTS)/1_2_yosys.v \
+  -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-layout pnr-check
+pnr: synth
+	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-layout:
+	@$(call FLOW_REQUIRE_TOOL,$(PNR))
+	@$(call FLOW_REQUIRE_FILES,$(FLOW_HOME)/Makefile $(PNR_CONFIG) $(SYNTH_NETLIST) $(SYNTH_SDC))
+	@rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr: flow started $$(date -u '+%F %T'), log $(PNR_WORK)/flow.log"
+	@start=$$(date +%s); \
+	$(PNR_FLOW) > $(PNR_WORK)/flow.log 2>&1; \
+	flow_exit=$$?; \
+	echo "pnr: flow ended $$(date -u '+%F %T') after $$(( $$(date +%s) - start )) s, exit $$flow_exit"; \
+	if [ $$flow_exit -ne 0 ]; then tail -n 40 $(PNR_WORK)/flow.log; exit 1; fi
+
+pnr-check:
+	@python3 $(PNR_CHECK) --results $(PNR_RESULTS) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  | tee $(PNR_WORK)/check.txt
