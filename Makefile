@@ -7,6 +7,8 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 
 include tools/flow.mk
+include tools/pnr.mk
+include tools/gate.mk
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -146,14 +148,40 @@ define check
 	else tail -n 30 $(RESULTS)/$(1).log; echo "FAIL $(1)" | tee $(RESULTS)/$(1).result; fi
 endef
 
+# CI runs every check once, side by side. The unit and top-level tests run
+# once each, from the coverage build with assertions on, so every run counts
+# both as a test and toward coverage.
+CI_CHECKS := ci-lint ci-elab ci-formal ci-py ci-sim ci-coverage ci-mutants
+.PHONY: $(CI_CHECKS)
+
 ci:
 	@rm -rf $(RESULTS)
-	$(call check,lint,lint)
-	$(call check,elab,elab)
-	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim
-	$(call check,coverage,coverage)
-	-@$(MAKE) --no-print-directory mutants
+	@mkdir -p $(RESULTS)
+	@date +%s > $(RESULTS)/ci.start
+	-@$(MAKE) --no-print-directory -k -j $(words $(CI_CHECKS)) $(CI_CHECKS)
+	@echo "ci: $$(( $$(date +%s) - $$(cat $(RESULTS)/ci.start) )) s on $(JOBS) cores"
 	@$(MAKE) --no-print-directory summary
+
+ci-lint:
+	$(call check,lint,lint)
+
+ci-elab:
+	$(call check,elab,elab)
+
+ci-formal:
+	$(call check,formal,formal)
+
+ci-py: test-py
+
+ci-sim: test-sim
+
+ci-coverage:
+	$(call check,coverage,coverage)
+	@for result in $(COV_DIR)/runs/*.result; do \
+	  test -f "$$result" && cp "$$result" $(RESULTS)/; \
+	done; true
+
+ci-mutants: mutants
 
 summary:
 	@cat $(RESULTS)/*.result 2>/dev/null | awk '\

@@ -7,7 +7,7 @@ GAIN_MODEL := $(BLER_DIR)/vl_gain/Vtb
 BLER_SEED ?= 1
 BLER_VL_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS)
 
-.PHONY: bler bler-quick gain
+.PHONY: bler bler-quick gain gain-rtl
 
 $(BLER_VTB): FORCE
 	@mkdir -p $(@D)
@@ -36,3 +36,14 @@ bler-quick: $(BUILD)/vl/top/Vtb
 gain: $(BLER_VTB) $(GAIN_MODEL)
 	$(PYTHON) dv/scripts/gain.py --vtb $(BLER_VTB) --model $(GAIN_MODEL) \
 	  --work $(BLER_DIR)/gain --seed $(BLER_SEED) --jobs $(JOBS) | tee $(BLER_DIR)/gain.txt
+
+# The gain on the RTL itself, from every block of the grid points on either
+# side of each crossing that `make gain` found. The script fails when the
+# points no longer bracket 10 % BLER.
+GAIN_RTL_POINTS ?= --single-start -9.0 --single-points 2 --combined-start -14.75 --combined-points 2
+
+gain-rtl: $(BLER_VTB) $(GAIN_MODEL)
+	@mkdir -p $(BLER_DIR)
+	$(PYTHON) dv/scripts/gain.py --rtl-full --rtl-chunks $(JOBS) $(GAIN_RTL_POINTS) --vtb $(BLER_VTB) \
+	  --model $(GAIN_MODEL) --work $(BLER_DIR)/gain_rtl --seed $(BLER_SEED) --jobs $(JOBS) \
+	  | tee $(BLER_DIR)/gain_rtl.txt
