@@ -7,6 +7,11 @@ timing hypotheses, and recovers the MIB, the full SFN, the half-frame bit and
 the SSB index. It runs on one 61.44 MHz clock and targets IHP SG13G2. The RTL
 is Verilog-2005 and the testbench class-based SystemVerilog.
 
+This is release 1.0 (the VERSION register reads 0x0001_0000). Every feature of
+the specification is in, one whole instance is laid out and timed at both
+corners, and no data corruption or hang is known. The open points are listed
+under known issues below.
+
 ```
               APB4                                          irq
                |                                             ^
@@ -60,10 +65,11 @@ runs
 make ci
 ```
 
-That runs lint, elaboration, the Python self test, every unit and top-level
-test, the same unit tests and a top-level smoke test in the team simulator, and
-the mutants of the units whose tests pass, and ends with a line
-`N passed, M failed`. Other targets:
+That runs lint, elaboration, the formal proofs, the Python self test, the
+unit tests and a top-level smoke test in the team simulator, coverage, and the
+mutants, side by side, and ends with a line `N passed, M failed`. The unit and
+top-level tests run once, from the coverage build with assertions on, so each
+run counts as a test and adds to coverage. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -71,10 +77,13 @@ the mutants of the units whose tests pass, and ends with a line
 | `make test` | unit and top-level tests |
 | `make elab` | the synthesis tool's lint for latches, loops, undriven and multiply driven nets |
 | `make synth` | full-size synthesis for IHP SG13G2 at the slow corner with the SRAM macros |
-| `make bler`, `make gain` | the error-rate targets (outside CI) |
-| `make coverage` | line and branch coverage of the RTL |
+| `make bler`, `make gain`, `make gain-rtl` | the error-rate targets (outside CI) |
+| `make retarget-full` | the retargeting loss over 10,000 jobs (outside CI) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs |
 | `make mutants` | the one-line RTL mutants of the mutant table |
+| `make pnr` | synthesis, place and route of one whole instance, and the layout check (release check, outside CI) |
+| `make gate` | equivalence of the synthesized and routed netlists, a top-level test on the synthesized netlist, and its reset from unknown values (release check, outside CI) |
 
 The tools and their versions, and which tool runs each step, are in
 [tools/README.rst](tools/README.rst). The scripts need py3gpp 0.6.0 and NumPy
@@ -86,41 +95,58 @@ from PyPI.
 |---|---|---|---|
 | Cycles per single-hypothesis L = 8 job, back-to-back input, 10 % random record backpressure | at most 1,536 | 573 | `make test` (top-level test `throughput`) |
 | Block error rate, L = 8, one period: Es/N0 at 10 % BLER against the floating-point CA-SCL reference (min-sum, 2,000 blocks per point, 0.25 dB grid) | within 0.25 dB | −8.78 dB against −8.86 dB, 0.08 dB | `make bler` |
-| Four-period combining with unknown SFN, gain at 10 % BLER over one period | at least 4.5 dB | 5.84 dB (−14.71 dB against −8.86 dB), on the bit-exact model with 100 blocks per point also run on the RTL with identical records | `make gain` |
-| Synthesis, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 363,586 cells, 56,668 registers, 6.53 mm², worst setup slack +2.43 ns (0.006 ns by the tool's layout estimate) | `make synth` |
-| RTL line and branch coverage | 90 % | 100 % of line points, 99.4 % of branch points | `make coverage` |
+| Four-period combining with unknown SFN, gain at 10 % BLER over one period | at least 4.5 dB | 5.84 dB (−14.71 dB against −8.86 dB) on the RTL, every one of the 2,000 blocks of the grid points on either side of each crossing, with records identical to the bit-exact model's | `make gain-rtl` |
+| The same, whole curves on the bit-exact model | at least 4.5 dB | 5.84 dB | `make gain` |
+| Abort deadline, CMD write to the last ABORTED record, six cases | at most 76 cycles | at most 4 cycles | `make test` (top-level test `abort_ports`) |
+| Throughput loss of the other contexts, a retarget every 50 jobs, against the same traffic with flushes at the same points (and with no command) | at most 2 % | 0.000 % (−2.56 %) over 300 jobs, no job lost | `make test` (top-level test `retarget_loss`) |
+| Synthesis, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 362,396 cells, 56,644 registers, 6.52 mm², worst setup slack +2.65 ns | `make synth` |
+| Layout of one whole instance, IHP SG13G2, 61.44 MHz: die and core area, utilization, cells | none given | die 12.10 mm² (3.48 × 3.48 mm), core 11.85 mm², utilization 63.8 %, 464,800 standard cells and 8 SRAM macros | `make pnr` |
+| Layout, worst setup and hold slack at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners | no negative slack | slow corner setup +0.36 ns and hold +0.59 ns, fast corner setup +3.77 ns and hold +0.18 ns | `make pnr` |
+| Layout, unrouted nets and router DRC violations | none | 0 of 448,353 signal nets unrouted, 0 violations | `make pnr` |
+| RTL line and branch coverage, and the test plan's cover points | 90 %, and every bin hit or waived with a reason | 99.7 % of line points, 99.2 % of branch points, 82 of 82 bins hit (13 impossible cells of the error and length cross waived) | `make coverage` |
 | Mutants killed | 30 of 30, at most two waived | 30 of 30, none waived | `make mutants` |
+| Equivalence of the synthesized netlist and of the routed netlist with the RTL | equivalent | both equivalent, the routed one through the netlist the layout started from | `make eq-synth`, `make eq-pnr` |
+| Synthesized netlist in the simulator: top-level test `lists` with 50 % record backpressure, and reset from unknown values | pass, and every control output known | pass (8 records checked), all six control outputs known | `make gate-sim`, `make gate-xcheck` |
 
-The error-rate figures were measured once on a shared machine. The synthesis
-figures are from synthesis alone, since no layout has been run.
+The error-rate figures were measured once on a shared machine. The RTL gain
+was run on the RTL as it was before the constant register bits were removed,
+and every one of its records equalled the model's. The layout
+figures are from one run of `make pnr` on the whole instance (not at reduced
+sizes or unit by unit), timed with the parasitics extracted from the routed
+design. The run took 32 minutes on four cores, 3 of them in synthesis.
 
 ## Known issues
 
 These are open. Each has its reason, and `dv/known_issues.txt` lists any test
 that fails today without failing CI (it is empty at present).
 
-- `make formal` is not yet part of CI. The last full run gave 16 of 18 tasks
-  proved or bounded, and two sequencer tasks (`seq_order_short`,
-  `seq_abort_done`) ended undecided. After their depths were changed, every
-  task passed, but only in separate runs, and one clean run over the final files
-  has not been made. The concurrent SVA copies of the properties in
-  `dv/checkers/*_formal_chk.sv` are not yet in the test file lists, so CI does
-  not run them.
-- Layout has not been run. `make pnr` (synthesis, place and route of one
-  instance at the slow and fast corners, equivalence of the routed netlist,
-  and the gate-level test from an unknown start) is not written yet, so the
-  block is not ready for release.
-- The SRAM macros need 0.7 to 1.06 ns of hold at the slow corner. A trial
-  timing of a stand-in netlist showed hold violations of up to −1.06 ns into
-  the macro pins, which the layout must repair.
-- Synthesis meets 61.44 MHz with only 0.006 ns to spare by the tool's own
-  layout estimate, on the partial-sum update path of bpb_scd (the schedule
-  operation register to the β registers of all eight paths). Registering the
-  list's answer before the update would add one cycle per leaf (about 74 cycles
-  a pass) and is the planned fix if layout fails there.
-- The combining gain was measured on the bit-exact model, with 100 blocks per
-  point also run on the RTL and giving identical records, because the full run
-  on the RTL would take about two hours on eight cores.
+- The sequencer's formal properties are bounded, not proved. `make formal`
+  checks them from reset at two contexts and at most two passes per job, to
+  depths 15 to 32 that reach the events each property is about, and checks
+  the order of two decoded records of one context only with one pass per job
+  and no backpressure (`seq_order_short`). `make formal-cover`, which finds
+  those events, is not part of CI. The simulation copy of the progress bound
+  counts only the cycles in which the sequencer waits on no neighbour.
+- The router's check is the only design-rule check of the layout, because the
+  PDK's KLayout DRC and LVS have not been run on the merged GDS. Static IR
+  drop is not analysed. The routed netlist is proved equal to the RTL but not
+  simulated, and no simulation uses layout delays.
+- The equivalence proofs treat the unknown default arms that the checker's
+  reading of the RTL gives to multiplexers (331 of them) as free, so they say
+  nothing about the netlist where such an arm would be taken. The RTL itself
+  has no unknown literal.
+- Hold repair adds about 54,000 delay cells (0.77 mm², 12 % of the standard
+  cell area). At the fast corner a register that holds its value feeds itself
+  back in about 0.2 ns, less than the 0.2 ns hold margin of the layout plus
+  the 0.1 ns hold uncertainty, and the clock tree's skew of 1.6 ns adds to the
+  paths between far registers. A smaller margin or a tree with less skew would
+  save most of that area.
+- The worst setup slack at the slow corner (+0.36 ns) is on the paths from
+  rst_n to the outputs, which the outputs' gating in reset makes
+  combinational. The inputs' minimum delay of 0 ns against a clock tree
+  latency of up to 2.5 ns makes the layout put 3 to 4 ns (at the slow corner)
+  of delay cells on rst_n and on the APB inputs for hold, and that delay eats
+  into the 40 % of the period that the port delays leave to such a path.
 - `make bler-quick` has not been shown to run under three minutes, so CI does
   not run it.
 - All-zero LLRs decode as DECODED, because the all-zero word passes CRC-24C
@@ -128,9 +154,19 @@ that fails today without failing CI (it is empty at present).
   yields a plausible MIB.
 - The sign masks reach bpb_rrc as three full 512-bit vectors (1,536 flip-flops
   in bpb_mask), although bpb_rrc reads eight bits of each per cycle.
-- The retargeting test shows no loss, but its traffic is decoder-bound and a
-  commit stalls nothing, so it never comes near the 2 % margin. The abort
-  deadline is measured from the decoder's `dec_busy`, which is loose when
-  another context's pass is running.
-- No top-level test yet makes a decoded payload contradict an unfrozen known
-  bit. The unit test of bpb_post covers the rejection.
+- The retargeting loss is measured by the top-level test `retarget_loss` on
+  300 jobs in `make test`. The requirements' 10,000 jobs are run only by
+  `make retarget-full`, outside CI, and that run has not yet been completed.
+  Against a run without commands the loss comes out negative, because each
+  retarget empties context 0's store and shortens its next searches, so the
+  commit's own cost shows only against a run with flushes at the same points.
+  Neither retargeting test checks that no other context stalls longer than
+  one job.
+- The specification does not say when a finished job's record enters the
+  record queue. An abort just after a pass ends is therefore checked only for
+  its deadline and for a single change from ABORTED to the normal record as the
+  write moves later (`abort_ports`).
+- A job whose unfrozen known bit is contradicted ends CRC_FAIL or EXHAUSTED,
+  records without a metric, so `known_unfrozen` cannot tell a bit checked on
+  the payload from one wrongly frozen by those records alone. Only its control
+  job's DECODED record, compared bit for bit, would show a wrong freeze.
