@@ -454,3 +454,30 @@ Not run: the routed netlist is not simulated, and no simulation with delays
 from the layout was made. Tests that wait on a probe, and the bound checkers,
 can't run on the flat netlist. The gate-level testbenches count toward no RTL
 coverage, so they run in the simulator only and not in Verilator.
+
+Continuous integration
+----------------------
+
+``make ci`` runs seven checks side by side: lint, elaboration, formal, the
+Python self test, the unit tests and top-level smoke test in the simulator,
+coverage and the mutants. The unit and top-level tests run once, from the
+coverage build with assertions on and from a random start, and every run
+counts as a test and adds to coverage, so no testbench is built and run twice.
+Each check takes its parallelism from ``nproc``, which follows the CPU
+affinity of the run, so a run pinned to two cores behaves as on a two-core
+machine.
+
+================================================  =========  ========  =====================
+Run of ``.ci/run`` (clean clone, empty HOME)      Wall time  CPU time  Result
+================================================  =========  ========  =====================
+all eight cores, two background jobs at low       11.4 min   80 min    86 passed, 0 failed
+priority
+pinned to six cores (``taskset -c 2-7``)          14.8 min   76 min    86 passed, 0 failed
+pinned to two cores (``taskset -c 0,1``)          40.9 min   76 min    86 passed, 0 failed
+================================================  =========  ========  =====================
+
+The wall times include the package installs. The two-core run and the
+six-core run shared the machine, each on its own cores, and ran on trees
+with the same code as the eight-core run, before its documentation changes. On two cores the
+coverage runs and the mutants take most of the time, and formal needs about
+12 minutes of CPU time.
