@@ -331,7 +331,7 @@ left child:
 
 All internal LLRs are 8-bit values from −127 to 127.
 
-* f(a, b) has magnitude min(|a|, |b|) and is negative when exactly one of a
+* f(a, b) has magnitude min(\|a\|, \|b\|) and is negative when exactly one of a
   and b is negative.
 * g(a, b, 0) = sat(b + a) and g(a, b, 1) = sat(b − a), where sat limits to
   −127 to 127.
@@ -350,10 +350,10 @@ saturating at 4095. They never wrap.
 
 * A frozen leaf, and an information leaf whose bit is frozen by a known value
   (see below), forces the bit to its value v. Every path's metric grows by
-  |λ| when v ≠ h. The number and numbering of paths do not change.
+  \|λ\| when v ≠ h. The number and numbering of paths do not change.
 * At any other information leaf, every active path p (0 to P − 1) offers
   candidate 2p with bit h and its metric unchanged, and candidate 2p + 1 with
-  bit 1 − h and metric min(4095, metric + |λ|). The Q = min(2P, L) candidates
+  bit 1 − h and metric min(4095, metric + \|λ\|). The Q = min(2P, L) candidates
   with the smallest metrics survive, a tie going to the lower candidate
   index. Survivor r (0 to Q − 1) is the r-th in ascending order of (metric,
   candidate index), and it becomes path r. It inherits its parent's LLRs,
@@ -484,33 +484,33 @@ Records
 Each record is one 128-bit beat with ``m_axis_tlast`` high. While
 ``m_axis_tvalid`` is low, ``m_axis_tdata`` is zero.
 
-=========  ====================  ======================================================
-Bits       Field                 Value
-=========  ====================  ======================================================
-2:0        status                1 DECODED, 2 CRC_FAIL, 3 EXHAUSTED, 4 ABORTED,
-                                 5 MALFORMED
-6:4        context               from the job's first beat
-16:8       tag                   from the job's first beat
-20:17      generation            of the job's configuration snapshot
-23:21      nu                    nu of the reported pass
-28:24      hypothesis            index of the reported pass in the job's order
-37:32      passes run            passes the job completed
-43:38      passes accepted       1 for stop-at-first, the count for exhaustive
-55:44      metric                pass metric of the reported pass
-56         cellBarred            ā21
-57         intraFreqReselection  ā22
-58         spare                 ā23
-73:64      SFN                   ā1 to ā6 and ā24 to ā27, bit 9 first
-74         half-frame bit        ā28
-80:75      SSB index             Lmax 64: ā29, ā30, ā31, then nu. Lmax 8: nu.
-                                 Lmax 4: nu bits 1:0
-81         k_SSB MSB             ā29 for Lmax 4 and 8, 0 for Lmax 64
-82         subCarrierSpacingCommon  ā7
-86:83      ssb-SubcarrierOffset  ā8 to ā11, ā8 in bit 86
-87         dmrs-TypeA-Position   ā12
-95:88      pdcch-ConfigSIB1      ā13 to ā20, ā13 in bit 95
-127:96     payload               ā\ :sub:`j` in bit 96 + j
-=========  ====================  ======================================================
+=========  ========================  ======================================================
+Bits       Field                     Value
+=========  ========================  ======================================================
+2:0        status                    1 DECODED, 2 CRC_FAIL, 3 EXHAUSTED, 4 ABORTED,
+                                     5 MALFORMED
+6:4        context                   from the job's first beat
+16:8       tag                       from the job's first beat
+20:17      generation                of the job's configuration snapshot
+23:21      nu                        nu of the reported pass
+28:24      hypothesis                index of the reported pass in the job's order
+37:32      passes run                passes the job completed
+43:38      passes accepted           1 for stop-at-first, the count for exhaustive
+55:44      metric                    pass metric of the reported pass
+56         cellBarred                ā21
+57         intraFreqReselection      ā22
+58         spare                     ā23
+73:64      SFN                       ā1 to ā6 and ā24 to ā27, bit 9 first
+74         half-frame bit            ā28
+80:75      SSB index                 Lmax 64: ā29, ā30, ā31, then nu. Lmax 8: nu.
+                                     Lmax 4: nu bits 1:0
+81         k_SSB MSB                 ā29 for Lmax 4 and 8, 0 for Lmax 64
+82         subCarrierSpacingCommon   ā7
+86:83      ssb-SubcarrierOffset      ā8 to ā11, ā8 in bit 86
+87         dmrs-TypeA-Position       ā12
+95:88      pdcch-ConfigSIB1          ā13 to ā20, ā13 in bit 95
+127:96     payload                   ā\ :sub:`j` in bit 96 + j
+=========  ========================  ======================================================
 
 All bits not listed are 0. Only a DECODED record carries the fields from nu
 onward. In every other record they are 0, except passes run, which is 1 for
