@@ -110,8 +110,8 @@ from PyPI.
 | Synthesized netlist in the simulator: top-level test `lists` with 50 % record backpressure, and reset from unknown values | pass, and every control output known | pass (8 records checked), all six control outputs known | `make gate-sim`, `make gate-xcheck` |
 
 The error-rate figures were measured once on a shared machine. The RTL gain
-was run on the RTL as it was before the constant register bits were removed,
-and every one of its records equalled the model's. The layout
+was run on the released RTL, and every one of its records equalled the
+model's. The layout
 figures are from one run of `make pnr` on the whole instance (not at reduced
 sizes or unit by unit), timed with the parasitics extracted from the routed
 design. The run took 32 minutes on four cores, 3 of them in synthesis.
