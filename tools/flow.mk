@@ -138,3 +138,17 @@ synth:
 	@$(SYNTH_PARSE) $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/area.rpt $(SYNTH_DIR)/wns.rpt > $(SYNTH_SUMMARY).tmp
 	@mv $(SYNTH_SUMMARY).tmp $(SYNTH_SUMMARY)
 	@cat $(SYNTH_SUMMARY)
+
+# PDCCH decoder
+# The same elaboration and synthesis steps on bpd_top, with its own macros in
+# place of the PBCH ones.
+BPD_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist
+
+.PHONY: elab-bpd synth-bpd
+elab-bpd:
+	@$(MAKE) --no-print-directory elab ELAB_TOP=bpd_top ELAB_FILELIST=rtl/bpd_top.f \
+	  ELAB_DIR=$(FLOW_BUILD)/elab-bpd BPB_MACROS="$(BPD_MACROS)"
+
+synth-bpd:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=bpd_top SYNTH_FILELIST=rtl/bpd_top.f \
+	  SYNTH_SDC=syn/bpd_top.sdc SYNTH_DIR=$(FLOW_BUILD)/synth-bpd BPB_MACROS="$(BPD_MACROS)"
