@@ -1,0 +1,473 @@
+// Retire stage and records of the PDCCH decoder
+// Results of both cores wait in a two-entry buffer per core, and the oldest
+// listed occasion takes them in job order. We check every detection against
+// the occasion's reported ones, build its record and pass it beat by beat
+// into the record queue. An abort lists its occasions and their ABORTED
+// records go ahead of anything the retire side has not yet started.
+
+`include "bpd_defs.vh"
+
+module bpd_post (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    // core results, core c in entry c
+    input  wire [              `BPD_NUM_CORES-1:0] res_valid,
+    output wire [              `BPD_NUM_CORES-1:0] res_ready,
+    input  wire [    `BPD_NUM_CORES*`BPD_JD_W-1:0] res_jd_flat,
+    input  wire [   `BPD_NUM_CORES*`BPD_RES_W-1:0] res_data_flat,
+    // occasions from bpd_seq
+    input  wire                                    post_occ_push,
+    input  wire [                  `BPD_OCC_W-1:0] post_occ_slot,
+    input  wire                                    post_info_valid,
+    input  wire [                  `BPD_OCC_W-1:0] post_info_slot,
+    input  wire [              `BPD_JOB_CNT_W-1:0] post_info_jobs,
+    input  wire [             `BPD_PAIR_CNT_W-1:0] post_info_skipped,
+    input  wire [             `BPD_PAIR_CNT_W-1:0] post_info_merged,
+    input  wire [                  `BPD_MAL_W-1:0] post_info_reason,
+    input  wire [`BPD_NUM_OCC*`BPD_PAIR_CNT_W-1:0] live_skipped_flat,
+    input  wire [`BPD_NUM_OCC*`BPD_PAIR_CNT_W-1:0] live_merged_flat,
+    output wire                                    job_done,
+    output wire [                  `BPD_OCC_W-1:0] job_done_slot,
+    output wire                                    rec_sent,
+    output wire [                  `BPD_OCC_W-1:0] rec_sent_slot,
+    // snapshots, abort and events of bpd_regs
+    input  wire [      `BPD_NUM_OCC*`BPD_OS_W-1:0] os_flat,
+    input  wire                                    abort_valid,
+    input  wire [                  `BPD_CTX_W-1:0] abort_ctx,
+    output wire                                    ev_occ_rec,
+    output wire [               `BPD_STATUS_W-1:0] ev_occ_status,
+    output wire [                            43:0] ev_occ_counts,
+    output wire                                    ev_det_rec,
+    output wire                                    ev_abort_done,
+    // records
+    output wire                                    m_axis_tvalid,
+    input  wire                                    m_axis_tready,
+    output wire [               `BPD_BEAT_W64-1:0] m_axis_tdata,
+    output wire                                    m_axis_tlast
+);
+
+  localparam SLOTS = `BPD_NUM_OCC;
+  localparam CORES = `BPD_NUM_CORES;
+  localparam OCC_W = `BPD_OCC_W;
+  localparam CNT_W = `BPD_JOB_CNT_W;
+  localparam PAIR_W = `BPD_PAIR_CNT_W;
+  localparam DET_W = `BPD_DET_CNT_W;
+  localparam PAY_W = `BPD_A_MAX;
+  localparam BEAT_W = `BPD_BEAT_W64;
+  localparam OS_W = `BPD_OS_W;
+
+  // Result buffer entry: result, descriptor bits 33:0 and the matched RNTI
+  localparam JD_KEEP = 34;
+  localparam ENT_W = `BPD_RES_W + JD_KEEP + `BPD_RNTI_W;
+  localparam RB_DEPTH = 2;
+
+  // Remembered detection: A, RNTI value and payload
+  localparam KEY_W = `BPD_A_W + `BPD_RNTI_W + PAY_W;
+
+  // Record queue side bits: occasion record, slot, status, last of an abort
+  localparam SIDE_W = 1 + OCC_W + `BPD_STATUS_W + 1;
+  localparam [2:0] DET_BEATS = `BPD_DET_BEATS;
+  localparam [2:0] OCC_BEATS = `BPD_OCC_BEATS;
+
+  integer s;
+  integer k;
+  integer c;
+
+  // Result buffers
+  reg [ENT_W-1:0] rb_entry_reg[0:CORES*RB_DEPTH-1];
+  reg [CORES-1:0] rb_rd_reg;
+  reg [CORES-1:0] rb_wr_reg;
+  reg [1:0] rb_count_reg[0:CORES-1];
+
+  // Occasion list and counts
+  reg [SLOTS-1:0] listed_reg;
+  reg [SLOTS-1:0] info_reg;
+  reg [SLOTS-1:0] aborted_reg;
+  reg [SLOTS-1:0] abort_pend_reg;
+  reg [SLOTS*SLOTS-1:0] older_reg;
+  reg [CNT_W-1:0] jobs_reg[0:SLOTS-1];
+  reg [PAIR_W-1:0] skipped_reg[0:SLOTS-1];
+  reg [PAIR_W-1:0] merged_reg[0:SLOTS-1];
+  reg [`BPD_MAL_W-1:0] reason_reg[0:SLOTS-1];
+  reg [CNT_W-1:0] decoded_reg[0:SLOTS-1];
+  reg [DET_W-1:0] detections_reg[0:SLOTS-1];
+  reg [CNT_W-1:0] duplicates_reg[0:SLOTS-1];
+  reg [CNT_W-1:0] overflow_reg[0:SLOTS-1];
+
+  // Reported detections of the retiring occasion
+  reg [KEY_W-1:0] memory_reg[0:`BPD_DET_MAX-1];
+
+  // Record being passed into the queue
+  reg [`BPD_DET_W-1:0] ser_data_reg;
+  reg [2:0] ser_left_reg;
+  reg [SIDE_W-1:0] ser_side_reg;
+
+  reg abort_q_reg;
+  reg [`BPD_CTX_W-1:0] abort_ctx_q_reg;
+  reg none_found_reg;
+  reg job_done_reg;
+  reg [OCC_W-1:0] job_done_slot_reg;
+
+  // Result buffer heads
+  reg [CORES-1:0] head_valid;
+  reg [ENT_W-1:0] head_entry[0:CORES-1];
+  reg [CORES-1:0] head_drop;
+  reg [CORES-1:0] head_match;
+
+  // Occasion selection
+  reg [SLOTS-1:0] slot_ctx_hit;
+  reg [SLOTS-1:0] retire_set;
+  reg [SLOTS-1:0] retire_head;
+  reg [SLOTS-1:0] abort_head;
+  reg [OCC_W-1:0] retire_slot;
+  reg [OCC_W-1:0] abort_slot;
+  reg [SLOTS-1:0] listed_now;
+  reg [SLOTS-1:0] abort_match;
+  reg [SLOTS-1:0] load_mask;
+  reg [SLOTS-1:0] abort_others;
+
+  wire queue_full;
+  wire ser_free = (ser_left_reg == 3'd0);
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      head_valid[c] = (rb_count_reg[c] != 2'd0);
+      head_entry[c] = rb_entry_reg[c*RB_DEPTH+rb_rd_reg[c]];
+    end
+  end
+
+  // Oldest listed occasion for retire, and oldest one an abort names
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_ctx_hit[s] = (os_flat[s*OS_W+:`BPD_CTX_W] == abort_ctx_q_reg);
+    end
+    retire_set = listed_reg & ~abort_pend_reg;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      retire_head[s] = retire_set[s];
+      abort_head[s]  = abort_pend_reg[s];
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (retire_set[k] && older_reg[k*SLOTS+s]) retire_head[s] = 1'b0;
+        if (abort_pend_reg[k] && older_reg[k*SLOTS+s]) abort_head[s] = 1'b0;
+      end
+    end
+    retire_slot = {OCC_W{1'b0}};
+    abort_slot  = {OCC_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (retire_head[s]) retire_slot = s[OCC_W-1:0];
+      if (abort_head[s]) abort_slot = s[OCC_W-1:0];
+    end
+  end
+
+  // Retire decision
+  wire abort_load = ser_free && (|abort_pend_reg);
+  wire head_known = (|retire_head) && info_reg[retire_slot] && !abort_load && ser_free;
+  wire head_malformed = head_known && (reason_reg[retire_slot] != `BPD_MAL_NONE);
+  wire head_complete = head_known && !head_malformed
+      && (decoded_reg[retire_slot] == jobs_reg[retire_slot]);
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      head_drop[c] = head_valid[c] && (head_entry[c][`BPD_RES_CANCELLED]
+          || aborted_reg[head_entry[c][`BPD_RES_W+1:`BPD_RES_W]]);
+      head_match[c] = head_valid[c] && !head_drop[c] && head_known && !head_malformed
+          && !head_complete
+          && (head_entry[c][`BPD_RES_W+1:`BPD_RES_W] == retire_slot)
+          && ({1'b0, head_entry[c][`BPD_RES_W+7:`BPD_RES_W+2]} == decoded_reg[retire_slot]);
+    end
+  end
+
+  wire retire = |head_match;
+  wire retire_core = !head_match[0];
+  wire [ENT_W-1:0] result = head_entry[retire_core];
+  wire [CORES-1:0] drop_pick = retire ? {CORES{1'b0}} :
+      head_drop[0] ? 2'b01 : head_drop[1] ? 2'b10 : 2'b00;
+  wire [CORES-1:0] rb_pop = (retire ? (2'b01 << retire_core) : 2'b00) | drop_pick;
+
+  // Fields of the retired result. The cancel flag, slot, job and buffer
+  // were used on the buffer head already.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BPD_RES_W-1:0] res = result[`BPD_RES_W-1:0];
+  wire [JD_KEEP-1:0] jd = result[`BPD_RES_W+:JD_KEEP];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BPD_RNTI_W-1:0] res_rnti = result[ENT_W-1-:`BPD_RNTI_W];
+  wire [`BPD_A_W-1:0] res_a = jd[`BPD_JD_A];
+  wire [PAY_W-1:0] pay_mask = ~({PAY_W{1'b1}} << res_a);
+  wire [PAY_W-1:0] res_payload = res[`BPD_RES_PAYLOAD] & pay_mask;
+  wire [KEY_W-1:0] res_key = {res_a, res_rnti, res_payload};
+  wire [DET_W-1:0] head_detections = detections_reg[retire_slot];
+
+  reg duplicate;
+  always @(*) begin
+    duplicate = 1'b0;
+    for (k = 0; k < `BPD_DET_MAX; k = k + 1) begin
+      if ((k < head_detections) && (memory_reg[k] == res_key)) duplicate = 1'b1;
+    end
+  end
+
+  wire detected = retire && res[`BPD_RES_DETECTED];
+  wire room = (head_detections != `BPD_DET_MAX);
+  wire emit = detected && !duplicate && room;
+  wire count_duplicate = detected && duplicate;
+  wire count_overflow = detected && !duplicate && !room;
+
+  // Record to load, from the abort side or the retire side
+  wire occ_load = abort_load || head_malformed || head_complete;
+  wire load = occ_load || emit;
+  wire [OCC_W-1:0] rec_slot = abort_load ? abort_slot : retire_slot;
+  // A record takes only the header fields of its snapshot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OS_W-1:0] rec_os = os_flat[rec_slot*OS_W+:OS_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`BPD_STATUS_W-1:0] rec_status = abort_load ? `BPD_ST_ABORTED :
+      head_malformed ? `BPD_ST_MALFORMED : `BPD_ST_COMPLETE;
+
+  always @(*) begin
+    abort_others = abort_pend_reg | abort_match;
+    abort_others[abort_slot] = 1'b0;
+    abort_others = abort_others & slot_match_ctx(os_flat, os_flat[abort_slot*OS_W+:`BPD_CTX_W]);
+  end
+
+  wire abort_last = abort_load && !(|abort_others);
+
+  reg [`BPD_DET_W-1:0] record;
+  always @(*) begin
+    record = {`BPD_DET_W{1'b0}};
+    record[`BPD_REC_CTX] = rec_os[`BPD_OS_CTX];
+    record[`BPD_REC_GEN] = rec_os[`BPD_OS_GEN];
+    record[`BPD_REC_TAG] = rec_os[`BPD_OS_TAG];
+    record[`BPD_REC_SLOTNUM] = rec_os[`BPD_OS_SLOTNUM];
+    if (occ_load) begin
+      record[`BPD_REC_TYPE]   = `BPD_REC_OCCASION;
+      record[`BPD_OCC_STATUS] = rec_status;
+      if (head_malformed) begin
+        record[`BPD_OCC_MAL_REASON] = reason_reg[rec_slot];
+      end else begin
+        record[`BPD_OCC_DECODED]    = decoded_reg[rec_slot];
+        record[`BPD_OCC_DETECTIONS] = detections_reg[rec_slot];
+        record[`BPD_OCC_DUPLICATES] = duplicates_reg[rec_slot];
+        record[`BPD_OCC_OVERFLOW]   = overflow_reg[rec_slot];
+        if (abort_load) begin
+          record[`BPD_OCC_SKIPPED] = live_skipped_flat[rec_slot*PAIR_W+:PAIR_W];
+          record[`BPD_OCC_MERGED]  = live_merged_flat[rec_slot*PAIR_W+:PAIR_W];
+        end else begin
+          record[`BPD_OCC_SKIPPED] = skipped_reg[rec_slot];
+          record[`BPD_OCC_MERGED]  = merged_reg[rec_slot];
+        end
+      end
+    end else begin
+      record[`BPD_REC_TYPE] = `BPD_REC_DETECTION;
+      record[`BPD_DET_AL] = jd[`BPD_JD_AL];
+      record[`BPD_DET_CCE] = jd[`BPD_JD_CCE];
+      record[`BPD_DET_SET] = jd[`BPD_JD_SET];
+      record[`BPD_DET_M] = jd[`BPD_JD_M];
+      record[`BPD_DET_SIZE_IDX] = jd[`BPD_JD_SIZE_IDX];
+      record[`BPD_DET_RNTI_IDX] = res[`BPD_RES_RNTI_IDX];
+      record[`BPD_DET_A] = res_a;
+      record[`BPD_DET_METRIC] = res[`BPD_RES_METRIC];
+      record[`BPD_DET_PAYLOAD_LSB+:PAY_W] = res_payload;
+      record[`BPD_DET_RNTI] = res_rnti;
+    end
+  end
+
+  // Abort matching, one cycle after the CMD write so that an occasion whose
+  // first beat came with the write is listed. An occasion whose record loads
+  // in this cycle keeps that record.
+  always @(*) begin
+    load_mask = {SLOTS{1'b0}};
+    if (occ_load) load_mask[rec_slot] = 1'b1;
+    listed_now = listed_reg;
+    if (post_occ_push) listed_now[post_occ_slot] = 1'b1;
+    listed_now  = listed_now & ~load_mask;
+    abort_match = (abort_q_reg ? listed_now & slot_ctx_hit : {SLOTS{1'b0}});
+  end
+
+  function automatic [SLOTS-1:0] slot_match_ctx;
+    input [SLOTS*OS_W-1:0] flat;
+    input [`BPD_CTX_W-1:0] ctx;
+    integer i;
+    begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_match_ctx[i] = (flat[i*OS_W+:`BPD_CTX_W] == ctx);
+      end
+    end
+  endfunction
+
+  wire none_found = abort_q_reg && !(|abort_match) && !(abort_load && slot_ctx_hit[abort_slot]);
+
+  // Result buffers
+  wire [CORES-1:0] rb_push = res_valid & res_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_rd_reg <= {CORES{1'b0}};
+      rb_wr_reg <= {CORES{1'b0}};
+      for (c = 0; c < CORES; c = c + 1) begin
+        rb_count_reg[c] <= 2'd0;
+      end
+      for (k = 0; k < CORES * RB_DEPTH; k = k + 1) begin
+        rb_entry_reg[k] <= {ENT_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        if (rb_push[c]) begin
+          rb_entry_reg[c*RB_DEPTH+rb_wr_reg[c]] <= {
+            res_jd_flat[c*`BPD_JD_W+`BPD_JD_RNTIS_LSB+
+                res_data_flat[c*`BPD_RES_W+1+:`BPD_RNTI_IDX_W]*`BPD_RNTI_W+:`BPD_RNTI_W],
+            res_jd_flat[c*`BPD_JD_W+:JD_KEEP],
+            res_data_flat[c*`BPD_RES_W+:`BPD_RES_W]
+          };
+          rb_wr_reg[c] <= !rb_wr_reg[c];
+        end
+        if (rb_pop[c]) rb_rd_reg[c] <= !rb_rd_reg[c];
+        rb_count_reg[c] <= rb_count_reg[c] + {1'b0, rb_push[c]} - {1'b0, rb_pop[c]};
+      end
+    end
+  end
+
+  // Occasion list and counts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      listed_reg     <= {SLOTS{1'b0}};
+      info_reg       <= {SLOTS{1'b0}};
+      aborted_reg    <= {SLOTS{1'b0}};
+      abort_pend_reg <= {SLOTS{1'b0}};
+      older_reg      <= {SLOTS * SLOTS{1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        jobs_reg[s]       <= {CNT_W{1'b0}};
+        skipped_reg[s]    <= {PAIR_W{1'b0}};
+        merged_reg[s]     <= {PAIR_W{1'b0}};
+        reason_reg[s]     <= `BPD_MAL_NONE;
+        decoded_reg[s]    <= {CNT_W{1'b0}};
+        detections_reg[s] <= {DET_W{1'b0}};
+        duplicates_reg[s] <= {CNT_W{1'b0}};
+        overflow_reg[s]   <= {CNT_W{1'b0}};
+      end
+    end else begin
+      if (post_occ_push) begin
+        listed_reg[post_occ_slot]     <= 1'b1;
+        info_reg[post_occ_slot]       <= 1'b0;
+        aborted_reg[post_occ_slot]    <= 1'b0;
+        decoded_reg[post_occ_slot]    <= {CNT_W{1'b0}};
+        detections_reg[post_occ_slot] <= {DET_W{1'b0}};
+        duplicates_reg[post_occ_slot] <= {CNT_W{1'b0}};
+        overflow_reg[post_occ_slot]   <= {CNT_W{1'b0}};
+      end
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (post_occ_push && (post_occ_slot == s[OCC_W-1:0])) begin
+            older_reg[s*SLOTS+k] <= 1'b0;
+            if (k != s) older_reg[k*SLOTS+s] <= 1'b1;
+          end
+        end
+      end
+
+      if (post_info_valid) begin
+        info_reg[post_info_slot]    <= 1'b1;
+        jobs_reg[post_info_slot]    <= post_info_jobs;
+        skipped_reg[post_info_slot] <= post_info_skipped;
+        merged_reg[post_info_slot]  <= post_info_merged;
+        reason_reg[post_info_slot]  <= post_info_reason;
+      end
+
+      if (retire) begin
+        decoded_reg[retire_slot] <= decoded_reg[retire_slot] + 1'b1;
+        if (emit) detections_reg[retire_slot] <= head_detections + 1'b1;
+        if (count_duplicate) duplicates_reg[retire_slot] <= duplicates_reg[retire_slot] + 1'b1;
+        if (count_overflow) overflow_reg[retire_slot] <= overflow_reg[retire_slot] + 1'b1;
+      end
+
+      if (occ_load) listed_reg[rec_slot] <= 1'b0;
+      if (abort_load) abort_pend_reg[abort_slot] <= 1'b0;
+
+      // An abort in the cycle of the push wins over the push's clear.
+      aborted_reg    <= (post_occ_push ? aborted_reg & ~(1 << post_occ_slot) : aborted_reg)
+          | abort_match;
+      abort_pend_reg <= (abort_load ? abort_pend_reg & ~(1 << abort_slot) : abort_pend_reg)
+          | abort_match;
+    end
+  end
+
+  // Reported detections
+  always @(posedge clk) begin
+    if (emit) memory_reg[head_detections[3:0]] <= res_key;
+  end
+
+  // Record into the queue, one beat a cycle
+  wire ser_push = !ser_free;
+  wire ser_step = ser_push && !queue_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ser_data_reg <= {`BPD_DET_W{1'b0}};
+      ser_left_reg <= 3'd0;
+      ser_side_reg <= {SIDE_W{1'b0}};
+    end else if (load) begin
+      ser_data_reg <= record;
+      ser_left_reg <= occ_load ? OCC_BEATS : DET_BEATS;
+      ser_side_reg <= {abort_last, rec_status, rec_slot, occ_load};
+    end else if (ser_step) begin
+      ser_data_reg <= ser_data_reg >> BEAT_W;
+      ser_left_reg <= ser_left_reg - 3'd1;
+    end
+  end
+
+  // Events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_q_reg       <= 1'b0;
+      abort_ctx_q_reg   <= {`BPD_CTX_W{1'b0}};
+      none_found_reg    <= 1'b0;
+      job_done_reg      <= 1'b0;
+      job_done_slot_reg <= {OCC_W{1'b0}};
+    end else begin
+      abort_q_reg <= abort_valid;
+      abort_ctx_q_reg <= abort_ctx;
+      none_found_reg <= none_found;
+      job_done_reg <= |rb_pop;
+      job_done_slot_reg <= retire ? retire_slot : head_entry[drop_pick[1]][`BPD_RES_W+1:`BPD_RES_W];
+    end
+  end
+
+  wire pop;
+  wire pop_last;
+  // Only the counts of an occasion record's last beat go to the counters.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BEAT_W-1:0] pop_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SIDE_W-1:0] pop_side;
+
+  bpd_post_recq #(
+      .SIDE_W(SIDE_W)
+  ) u_recq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (ser_push),
+      .push_data    (ser_data_reg[BEAT_W-1:0]),
+      .push_last    (ser_left_reg == 3'd1),
+      .push_side    (ser_side_reg),
+      .full         (queue_full),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .pop          (pop),
+      .pop_data     (pop_data),
+      .pop_last     (pop_last),
+      .pop_side     (pop_side)
+  );
+
+  wire rec_end = pop && pop_last;
+  wire side_occ = pop_side[0];
+
+  assign res_ready     = {rb_count_reg[1] != RB_DEPTH, rb_count_reg[0] != RB_DEPTH};
+  assign job_done      = job_done_reg;
+  assign job_done_slot = job_done_slot_reg;
+  assign rec_sent      = rec_end && side_occ;
+  assign rec_sent_slot = pop_side[OCC_W:1];
+  assign ev_occ_rec    = rec_end && side_occ;
+  assign ev_occ_status = pop_side[OCC_W+`BPD_STATUS_W:OCC_W+1];
+  assign ev_occ_counts = pop_data[43:0];
+  assign ev_det_rec    = rec_end && !side_occ;
+  assign ev_abort_done = (rec_end && pop_side[SIDE_W-1]) || none_found_reg;
+
+endmodule
