@@ -23,6 +23,14 @@ UNIT_OF_FILE = [
     (r"bpb_post", "post"),
     (r"bpb_seq", "seq"),
     (r"bpb_regs", "regs"),
+    (r"bpd_scd|bpd_list|bpd_core", "bpd_core"),
+    (r"bpd_frozen", "bpd_frozen"),
+    (r"bpd_ingest|bpd_ram", "bpd_ingest"),
+    (r"bpd_rrc", "bpd_rrc"),
+    (r"bpd_search", "bpd_search"),
+    (r"bpd_seq", "bpd_seq"),
+    (r"bpd_post", "bpd_post"),
+    (r"bpd_regs", "bpd_regs"),
 ]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -173,8 +181,14 @@ def run_one(row, seed, timeout):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-        shutil.rmtree(work, ignore_errors=True)
-        return "line gone"
+        # A line that only moved is found again by its text, if that text is
+        # still there exactly once.
+        matches = [index + 1 for index, line in enumerate(lines)
+                   if line.split("//")[0].strip() == row["old"]]
+        if len(matches) != 1:
+            shutil.rmtree(work, ignore_errors=True)
+            return "line gone"
+        number = matches[0]
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
