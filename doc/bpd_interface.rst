@@ -130,8 +130,9 @@ Offset   Name          Access  Contents
 =======  ============  ======  =================================================
 
 The counters are 32 bits and wrap. CNT_OCC counts in the cycle a first beat is
-accepted. Every other counter counts in the cycle the last beat of its record
-is accepted at ``m_axis``. So CNT_OCC equals CNT_COMPLETE + CNT_ABORTED +
+accepted. Every other counter counts in the cycle after the last beat of its
+record is accepted at ``m_axis``, and the interrupt status bits of a record are
+set in that cycle too. So CNT_OCC equals CNT_COMPLETE + CNT_ABORTED +
 CNT_MALFORM plus the occasions whose record has not left, modulo 2\
 :sup:`32`, and every skipped, merged, duplicate and overflow outcome is counted
 exactly once, when its occasion record leaves. A clear in the cycle of an
@@ -234,7 +235,7 @@ records of occasions of other contexts that are not yet in the record queue.
 With ``m_axis_tready`` high, the last of them has left within 96 cycles of the
 CMD write (32 cycles for the current decoder step to end and 64 more). Other
 contexts keep running. An abort that finds no occasion of the context sets
-ABORT_DONE at once.
+ABORT_DONE within 8 cycles of the write.
 
 An ABORTED record carries the counts so far: the skipped and merged pairs that
 the search had found, and the decoded jobs, detections, duplicates and

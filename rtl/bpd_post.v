@@ -456,18 +456,45 @@ module bpd_post (
       .pop_side     (pop_side)
   );
 
-  wire rec_end = pop && pop_last;
-  wire side_occ = pop_side[0];
+  wire                     rec_end = pop && pop_last;
+  wire                     side_occ = pop_side[0];
+
+  // Record events
+  // The events leave one cycle after the last beat, so that m_axis_tready
+  // reaches no counter adder of bpd_regs in the same cycle.
+  reg                      rec_sent_reg;
+  reg  [        OCC_W-1:0] rec_sent_slot_reg;
+  reg                      ev_det_rec_reg;
+  reg                      ev_abort_done_reg;
+  reg  [`BPD_STATUS_W-1:0] ev_occ_status_reg;
+  reg  [             43:0] ev_occ_counts_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_sent_reg      <= 1'b0;
+      ev_det_rec_reg    <= 1'b0;
+      ev_abort_done_reg <= 1'b0;
+    end else begin
+      rec_sent_reg      <= rec_end && side_occ;
+      ev_det_rec_reg    <= rec_end && !side_occ;
+      ev_abort_done_reg <= (rec_end && pop_side[SIDE_W-1]) || none_found_reg;
+    end
+    if (rec_end) begin
+      rec_sent_slot_reg <= pop_side[OCC_W:1];
+      ev_occ_status_reg <= pop_side[OCC_W+`BPD_STATUS_W:OCC_W+1];
+      ev_occ_counts_reg <= pop_data[43:0];
+    end
+  end
 
   assign res_ready     = {rb_count_reg[1] != RB_DEPTH, rb_count_reg[0] != RB_DEPTH};
   assign job_done      = job_done_reg;
   assign job_done_slot = job_done_slot_reg;
-  assign rec_sent      = rec_end && side_occ;
-  assign rec_sent_slot = pop_side[OCC_W:1];
-  assign ev_occ_rec    = rec_end && side_occ;
-  assign ev_occ_status = pop_side[OCC_W+`BPD_STATUS_W:OCC_W+1];
-  assign ev_occ_counts = pop_data[43:0];
-  assign ev_det_rec    = rec_end && !side_occ;
-  assign ev_abort_done = (rec_end && pop_side[SIDE_W-1]) || none_found_reg;
+  assign rec_sent      = rec_sent_reg;
+  assign rec_sent_slot = rec_sent_slot_reg;
+  assign ev_occ_rec    = rec_sent_reg;
+  assign ev_occ_status = ev_occ_status_reg;
+  assign ev_occ_counts = ev_occ_counts_reg;
+  assign ev_det_rec    = ev_det_rec_reg;
+  assign ev_abort_done = ev_abort_done_reg;
 
 endmodule

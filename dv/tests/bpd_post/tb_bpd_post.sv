@@ -323,6 +323,18 @@ module tb_bpd_post;
   logic [`BPD_DET_W-1:0] beats_in;
   int beat_count = 0;
 
+  // The record events follow the last beat by one cycle, so the monitor
+  // looks at the stream one cycle late.
+  logic mon_fire_q;
+  logic mon_last_q;
+  logic [63:0] mon_data_q;
+
+  always @(posedge clk) begin
+    mon_fire_q <= rst_n && m_axis_tvalid && m_axis_tready;
+    mon_last_q <= m_axis_tlast;
+    mon_data_q <= m_axis_tdata;
+  end
+
   always @(posedge clk) begin
     if (rst_n && job_done) begin
       if (slot_occ[job_done_slot] == null) fail("job_done for a free slot");
@@ -335,10 +347,10 @@ module tb_bpd_post;
         if (now - abort_time > abort_latency_max) abort_latency_max = now - abort_time;
       end
     end
-    if (rst_n && m_axis_tvalid && m_axis_tready) begin
-      beats_in[64*beat_count+:64] = m_axis_tdata;
+    if (rst_n && mon_fire_q) begin
+      beats_in[64*beat_count+:64] = mon_data_q;
       beat_count++;
-      if (m_axis_tlast) begin
+      if (mon_last_q) begin
         if (ev_occ_rec) begin
           occ_events++;
           if (ev_occ_counts != beats_in[107:64]) fail("ev_occ_counts differs from the record");
