@@ -82,7 +82,7 @@ abort_valid       out  1            ABORT written
 abort_ctx         out  3            its context
 ev_occ_rec        in   1            an occasion record's last beat left
 ev_occ_status     in   2            its status
-ev_occ_counts     in   39           its beat 1 bits 102:64 (decoded to overflow)
+ev_occ_counts     in   44           its beat 1 bits 107:64 (decoded to overflow)
 ev_det_rec        in   1            a detection record's last beat left
 ev_abort_done     in   1            an abort's last ABORTED record left, or it
                                     found nothing
@@ -218,7 +218,10 @@ res_data          out  RES_W    result (``BPD_RES_*``)
 
 A core decodes its halves in load order and starts a loaded half as soon as
 the decode before it ends. A cancelled job ends with a result that has the
-CANCELLED bit set, within 32 cycles of cancel_valid. The core holds a result
+CANCELLED bit set and every other field zero. A running job ends so within 32
+cycles of cancel_valid, and a loaded job behind a running one that goes on
+within 32 cycles of that job's result. A result without a detection has every
+field zero. The core holds a result
 until res_ready, and its next decode may run meanwhile but cannot end.
 
 bpd_post

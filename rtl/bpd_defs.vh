@@ -302,7 +302,8 @@
 // Frozen descriptor, written by bpd_frozen into a core's spare half
 // INFO bit j is 1 when u position j carries information (positions at and
 // above N are 0). R0 holds the rate-0 flag of node i of level d (2^d leaves,
-// d = 1 to 8) at bit BPD_FD_R0_LSB + 512 - (1024 >> d) + i. POS holds the
+// d = 1 to 8) at bit BPD_FD_R0_LSB + 512 - (1024 >> d) + i, set for every
+// node whose leaves are all frozen, maximal or not. POS holds the
 // payload position Pi(k) of information bit k (decode order) in bits
 // BPD_FD_POS_LSB + 8k + 7 : BPD_FD_POS_LSB + 8k.
 `define BPD_FD_NCODE         1:0
@@ -315,7 +316,8 @@
 `define BPD_FD_POS           2343:1032
 `define BPD_FD_W             2344
 
-// Core result, presented with the job's descriptor
+// Core result, presented with the job's descriptor. Without a detection, and
+// for a cancelled job, every field but CANCELLED is zero.
 `define BPD_RES_DETECTED     0
 `define BPD_RES_RNTI_IDX     2:1
 `define BPD_RES_METRIC       14:3
