@@ -16,7 +16,7 @@ interface bpd_rec_if (
   clocking drv_cb @(posedge clk);
     default input #1step output #1;
     output tready;
-    input tvalid;
+    input tvalid, tdata, tlast;
   endclocking
 
   a_valid_low_in_reset :

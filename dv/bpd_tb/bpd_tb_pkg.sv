@@ -168,8 +168,17 @@ package bpd_tb_pkg;
       vif.drv_cb.tlast <= item.lasts[b];
     endtask
 
-    // Beats first to last - 1; returns with tvalid low
+    realtime return_time = -1.0;
+
+    // Beats the driver saw taken, against the ledger's count
+    longint taken;
+
+    // Beats first to last - 1; returns with tvalid low. A call that does not
+    // follow the previous one back to back first waits for an edge. A
+    // freshly forked thread that drives at once has its drive applied one
+    // edge late in Verilator, after the handshake it waits for.
     task send_range(bpd_occ_item item, int first, int last);
+      if ($realtime != return_time) @(vif.drv_cb);
       for (int b = first; b < last && !abandon; b++) begin
         while (gap_pct > 0 && $urandom_range(99) < gap_pct && !abandon) begin
           idle();
@@ -177,8 +186,10 @@ package bpd_tb_pkg;
         end
         put(item, b);
         do @(vif.drv_cb); while (!vif.drv_cb.tready && !abandon);
+        if (vif.drv_cb.tready) taken++;
       end
       idle();
+      return_time = $realtime;
     endtask
 
     task send(bpd_occ_item item);
@@ -258,14 +269,45 @@ package bpd_tb_pkg;
     int stall_pct = 0;
     bit manual;
 
+    // 0 random, 1 alternate, 2 one cycle in three, 3 random bursts, 4 low
+    // for a cycle after every tlast, 5 low only while tvalid is high
+    int pattern = 0;
+    int phase;
+    int burst;
+    bit burst_ready;
+    bit ready_now;
+
     function new(virtual bpd_rec_if rec_vif);
       vif = rec_vif;
+    endfunction
+
+    function bit next_ready();
+      phase++;
+      case (pattern)
+        1: return phase % 2;
+        2: return (phase % 3) == 0;
+        3: begin
+          if (burst == 0) begin
+            burst_ready = !burst_ready;
+            burst = burst_ready ? $urandom_range(1, 40) : $urandom_range(1, 300);
+          end
+          burst--;
+          return burst_ready;
+        end
+        4: begin
+          bit last_taken = vif.drv_cb.tvalid && vif.drv_cb.tlast && ready_now;
+          ready_now = !last_taken && ($urandom_range(99) >= stall_pct);
+          return ready_now;
+        end
+        5: return !vif.drv_cb.tvalid || $urandom_range(3) == 0;
+        default: return $urandom_range(99) >= stall_pct;
+      endcase
     endfunction
 
     task run();
       forever begin
         @(vif.drv_cb);
-        if (!manual) vif.drv_cb.tready <= ($urandom_range(99) >= stall_pct);
+        if (!manual) vif.drv_cb.tready <= next_ready();
       end
     endtask
   endclass
@@ -288,6 +330,10 @@ package bpd_tb_pkg;
     bit [3:0] pstrb;
     bit [31:0] prdata;
     bit pslverr;
+    bit irq;
+    bit s_valid;
+    bit s_ready;
+    bit m_valid;
   endclass
 
   // An abort as seen at the ports
@@ -297,6 +343,12 @@ package bpd_tb_pkg;
     bpd_occ occs[$];
     bit backpressured;
     bit done;
+    bit cleared_while_pending;
+    int beats_after;
+    longint last_aborted_cycle;
+    // An abort that finds nothing sets ABORT_DONE by this cycle
+    bit empty;
+    longint due;
   endclass
 
   // Ledger of accepted occasions against records and counters
@@ -317,10 +369,34 @@ package bpd_tb_pkg;
     longint n_occ, n_complete, n_aborted, n_malformed, n_decodes, n_detect;
     longint n_skipped, n_merged, n_dups, n_overflow;
 
-    // Interrupt causes since their last clear; ABORT_DONE is left open when
-    // every occasion of an abort still ended COMPLETE or MALFORMED
+    // Interrupt causes since their last clear; a bit in irq_dont_care may
+    // read either way because a clear met a set whose cycle is not exact
     bit [4:0] irq_expected;
     bit [4:0] irq_dont_care;
+    longint irq_set_cycle[5];
+    longint irq_change;
+
+    // Counts before the events of the current edge, for reads and clears
+    // that meet an increment
+    longint edge_counts[10];
+
+    // A record counts, and sets its interrupt bits, in the cycle after its
+    // last beat
+    longint pend_counts[10];
+    bit [4:0] pend_irq;
+
+    // Occasion slots owned after each of the last three edges
+    int owned_hist[3];
+    bit [7:0] owned_ctx_hist[3];
+    bit first_beat_now;
+    longint beats_total;
+    bit trace = $test$plusargs("trace");
+    longint last_write_cycle;
+    longint live_reads;
+    longint irq_checks;
+
+    // Malformed reason against length class, as hit
+    int mal_hits[6][4];
 
     // Figures
     longint worst_latency;
@@ -350,6 +426,8 @@ package bpd_tb_pkg;
       cg_malformed = new();
       cg_outcome = new();
       clear_counts();
+      abort_deadline_check = 1;
+      foreach (irq_set_cycle[b]) irq_set_cycle[b] = -100;
     endfunction
 
     function void fail(string text);
@@ -371,6 +449,126 @@ package bpd_tb_pkg;
       n_overflow = 0;
     endfunction
 
+    function void get_counts(output longint c[10]);
+      c = '{n_occ, n_complete, n_aborted, n_malformed, n_decodes, n_detect, n_skipped, n_merged,
+            n_dups, n_overflow};
+    endfunction
+
+    function void put_counts(longint c[10]);
+      n_occ = c[0];
+      n_complete = c[1];
+      n_aborted = c[2];
+      n_malformed = c[3];
+      n_decodes = c[4];
+      n_detect = c[5];
+      n_skipped = c[6];
+      n_merged = c[7];
+      n_dups = c[8];
+      n_overflow = c[9];
+    endfunction
+
+    // A slot is owned from the first beat until the occasion record has
+    // left and the occasion has passed its tlast
+    function int owned_count(output bit [7:0] per_ctx);
+      int n = 0;
+      per_ctx = 0;
+      foreach (occs[i])
+        if (!(occs[i].closed && occs[i].ended)) begin
+          n++;
+          per_ctx[occs[i].ctx] = 1;
+        end
+      return n;
+    endfunction
+
+    function string owned_text();
+      string text = "";
+      foreach (occs[i])
+        if (!(occs[i].closed && occs[i].ended))
+          text = {text, $sformatf(" occasion %0d ctx %0d beats %0d ended %0d closed %0d;", occs[i].id,
+                                  occs[i].ctx, occs[i].beats, occs[i].ended, occs[i].closed)};
+      return text;
+    endfunction
+
+    function bit abort_pending();
+      foreach (aborts[a]) if (!aborts[a].done) return 1;
+      return 0;
+    endfunction
+
+    function void apply_pending();
+      longint c[10];
+      get_counts(c);
+      foreach (c[i]) c[i] += pend_counts[i];
+      put_counts(c);
+      foreach (pend_counts[i]) pend_counts[i] = 0;
+      for (int b = 0; b < 5; b++) if (pend_irq[b]) irq_set(b);
+      pend_irq = '0;
+      foreach (aborts[a])
+        if (aborts[a].empty && !aborts[a].done && cycle >= aborts[a].due) begin
+          aborts[a].done = 1;
+          if (aborts[a].cleared_while_pending) irq_dont_care[`BPD_IRQ_ABORT_DONE] = 1;
+          else irq_set(`BPD_IRQ_ABORT_DONE);
+        end
+    endfunction
+
+    // Interrupt status bookkeeping
+    function void irq_set(int b);
+      irq_expected[b] = 1;
+      irq_dont_care[b] = 0;
+      irq_set_cycle[b] = cycle;
+      irq_change = cycle;
+    endfunction
+
+    // A set in the cycle of the clear wins; a set one cycle earlier may
+    // still be on its way into the register, so that bit is left open
+    function void irq_clear_bits(bit [4:0] bits);
+      for (int b = 0; b < 5; b++) begin
+        if (!bits[b]) continue;
+        if (b == `BPD_IRQ_ABORT_DONE)
+          foreach (aborts[a]) if (!aborts[a].done) aborts[a].cleared_while_pending = 1;
+        if (irq_set_cycle[b] == cycle) continue;
+        if (irq_set_cycle[b] == cycle - 1) irq_dont_care[b] = 1;
+        else begin
+          irq_expected[b] = 0;
+          irq_dont_care[b] = 0;
+        end
+      end
+      irq_change = cycle;
+    endfunction
+
+    function bit [4:0] irq_open_bits();
+      bit [4:0] open = irq_dont_care;
+      for (int b = 0; b < 5; b++) if (irq_set_cycle[b] >= cycle - 1) open[b] = 1;
+      if (abort_pending()) open[`BPD_IRQ_ABORT_DONE] = 1;
+      return open;
+    endfunction
+
+    // irq follows IRQ_STATUS AND IRQ_ENABLE once both have been still for
+    // three cycles
+    function void check_irq_line(bit irq);
+      bit [4:0] en = model.irq_enable;
+      bit [4:0] open = irq_dont_care;
+      if (abort_pending()) open[`BPD_IRQ_ABORT_DONE] = 1;
+      if (cycle - irq_change < 3 || (open & en) != 0) return;
+      irq_checks++;
+      if (irq != |(irq_expected & en))
+        fail($sformatf("irq %0d with IRQ_STATUS %b and IRQ_ENABLE %b", irq, irq_expected, en));
+    endfunction
+
+    function void mal_report(output int missing);
+      string line;
+      missing = 0;
+      $display("malformed cross (rows reason 1 to 5, columns one beat, short, exact, long):");
+      for (int r = 1; r <= 5; r++) begin
+        line = "";
+        for (int l = 0; l < 4; l++) begin
+          bit reachable = !((r == 3 && l == 0) || (r == 4 && l >= 2) || (r == 5 && l != 3));
+          line = {line, $sformatf(" %5s", reachable ? $sformatf("%0d", mal_hits[r][l]) : "-")};
+          if (reachable && mal_hits[r][l] == 0) missing++;
+        end
+        $display("  reason %0d:%s", r, line);
+      end
+    endfunction
+
     function int open_count();
       int n = 0;
       foreach (occs[i]) if (!occs[i].closed) n++;
@@ -388,10 +586,16 @@ package bpd_tb_pkg;
       current = null;
       rec_beats.delete();
       aborts.delete();
+      foreach (pend_counts[i]) pend_counts[i] = 0;
+      pend_irq = '0;
       model.reset();
       clear_counts();
       irq_expected = 0;
       irq_dont_care = 0;
+      foreach (irq_set_cycle[b]) irq_set_cycle[b] = -100;
+      irq_change = cycle;
+      owned_hist = '{0, 0, 0};
+      owned_ctx_hist = '{0, 0, 0};
     endfunction
 
     function void on_edge(bpd_edge e, bit rst_n);
@@ -402,9 +606,28 @@ package bpd_tb_pkg;
         return;
       end
       in_reset = 0;
+      if (trace && (e.beat || e.m_beat || e.apb || e.s_valid))
+        $display("trace @%0d: beat %0d%0d%0d user %h last %0d | rec %0d %h last %0d | apb %0d w %0d %h %h %h",
+                 cycle, e.beat, e.s_valid, e.s_ready, e.s_user, e.s_last, e.m_beat, e.m_data, e.m_last, e.apb,
+                 e.pwrite, e.paddr, e.pwdata, e.prdata);
+      get_counts(edge_counts);
+      apply_pending();
+      check_irq_line(e.irq);
+      first_beat_now = 0;
       if (e.beat) on_beat(e);
       if (e.m_beat) on_rec_beat(e);
-      foreach (aborts[a]) if (!aborts[a].done && !e.m_ready) aborts[a].backpressured = 1;
+      foreach (aborts[a])
+        if (!aborts[a].done) begin
+          if (!e.m_ready) aborts[a].backpressured = 1;
+          if (e.m_beat) aborts[a].beats_after++;
+        end
+      begin
+        bit [7:0] per_ctx;
+        int owned = owned_count(per_ctx);
+        owned_hist = '{owned_hist[1], owned_hist[2], owned};
+        owned_ctx_hist = '{owned_ctx_hist[1], owned_ctx_hist[2], per_ctx};
+        if (owned > 4 && first_beat_now) fail($sformatf("first beat accepted with %0d occasions owned", owned - 1));
+      end
       if (e.apb) on_apb(e);
     endfunction
 
@@ -427,8 +650,10 @@ package bpd_tb_pkg;
         occs.push_back(o);
         current = o;
         n_occ++;
+        first_beat_now = 1;
       end
       b = o.beats++;
+      beats_total++;
       if (!o.aborted_streaming) begin
         if (b < o.expected_beats)
           for (int k = 0; k < 12; k++) o.llrs.push_back(int'($signed(e.s_data[6*k+:6])));
@@ -442,12 +667,16 @@ package bpd_tb_pkg;
         current = null;
         if (!o.aborted_streaming) begin
           o.finish_framing();
+          if (trace)
+            $display("trace @%0d: occasion %0d ctx %0d ended after %0d of %0d beats, reason %0d",
+                     cycle, o.id, o.ctx, o.beats, o.expected_beats, o.reason);
           o.predict();
           if (o.reason != 0) begin
             cov_reason = o.reason;
             cov_length = (o.beats == 1) ? 0 : (o.beats < o.expected_beats) ? 1 :
                 (o.beats == o.expected_beats) ? 2 : 3;
             cg_malformed.sample();
+            mal_hits[cov_reason][cov_length]++;
           end
         end
       end
@@ -520,8 +749,15 @@ package bpd_tb_pkg;
           fail($sformatf("detection of occasion %0d reports RNTI %0d outside its mask", o.id, idx));
       end
       check_retire_order(o);
+      if (o.aborted)
+        foreach (aborts[a])
+          foreach (aborts[a].occs[i])
+            if (aborts[a].occs[i] == o && aborts[a].beats_after > 20)
+              fail($sformatf("detection record of occasion %0d sent %0d beats after its abort",
+                             o.id, aborts[a].beats_after));
       o.det_seen++;
-      n_detect++;
+      o.det_cycle.push_back(cycle);
+      pend_counts[5]++;
     endfunction
 
     function void on_occasion(bit [127:0] rec);
@@ -539,6 +775,9 @@ package bpd_tb_pkg;
           if (rec[`BPD_OCC_DECODED] != 0) aborted_with_decodes++;
         end
       end else begin
+        if (o.must_abort)
+          fail($sformatf("occasion %0d aborted while streaming or on its last beat ended %0d",
+                         o.id, status));
         if (!o.ended || !o.predicted)
           fail($sformatf("occasion %0d ended %0d before its tlast", o.id, status));
         else if (rec != o.occ_expected)
@@ -556,40 +795,45 @@ package bpd_tb_pkg;
       cov_status = status;
       cg_outcome.sample();
       case (status)
-        `BPD_ST_COMPLETE: n_complete++;
-        `BPD_ST_ABORTED: n_aborted++;
-        default: n_malformed++;
+        `BPD_ST_COMPLETE: pend_counts[1]++;
+        `BPD_ST_ABORTED: pend_counts[2]++;
+        default: pend_counts[3]++;
       endcase
-      n_decodes += rec[`BPD_OCC_DECODED];
-      n_skipped += rec[`BPD_OCC_SKIPPED];
-      n_merged += rec[`BPD_OCC_MERGED];
-      n_dups += rec[`BPD_OCC_DUPLICATES];
-      n_overflow += rec[`BPD_OCC_OVERFLOW];
-      irq_expected[`BPD_IRQ_RECORD] = 1;
-      if (status == `BPD_ST_MALFORMED) irq_expected[`BPD_IRQ_MALFORMED] = 1;
-      if (rec[`BPD_OCC_OVERFLOW] != 0) irq_expected[`BPD_IRQ_OVERFLOW] = 1;
+      pend_counts[4] += rec[`BPD_OCC_DECODED];
+      pend_counts[6] += rec[`BPD_OCC_SKIPPED];
+      pend_counts[7] += rec[`BPD_OCC_MERGED];
+      pend_counts[8] += rec[`BPD_OCC_DUPLICATES];
+      pend_counts[9] += rec[`BPD_OCC_OVERFLOW];
+      pend_irq[`BPD_IRQ_RECORD] = 1;
+      if (status == `BPD_ST_MALFORMED) pend_irq[`BPD_IRQ_MALFORMED] = 1;
+      if (rec[`BPD_OCC_OVERFLOW] != 0) pend_irq[`BPD_IRQ_OVERFLOW] = 1;
       if (o.ended && o.last_cycle < cycle && cycle - o.last_cycle > worst_latency &&
           status == `BPD_ST_COMPLETE)
         worst_latency = cycle - o.last_cycle;
 
       // Abort completion
+      // Abort completion; a MALFORMED record of an aborted occasion keeps its
+      // place in retire order, so it is outside the deadline
       foreach (aborts[a]) begin
         bit all_closed = 1;
-        bit any_aborted = 0;
+        longint span;
         if (aborts[a].done) continue;
         foreach (aborts[a].occs[i]) begin
           if (!aborts[a].occs[i].closed) all_closed = 0;
-          if (aborts[a].occs[i].status_seen == `BPD_ST_ABORTED) any_aborted = 1;
+          else if (aborts[a].occs[i].status_seen != `BPD_ST_MALFORMED &&
+                   aborts[a].occs[i].close_cycle > aborts[a].last_aborted_cycle)
+            aborts[a].last_aborted_cycle = aborts[a].occs[i].close_cycle;
         end
         if (!all_closed) continue;
         aborts[a].done = 1;
         aborts_done++;
-        if (cycle - aborts[a].cycle > worst_abort) worst_abort = cycle - aborts[a].cycle;
-        if (abort_deadline_check && !aborts[a].backpressured && cycle - aborts[a].cycle > 96)
+        span = aborts[a].last_aborted_cycle - aborts[a].cycle;
+        if (span > worst_abort) worst_abort = span;
+        if (abort_deadline_check && !aborts[a].backpressured && span > 96)
           fail($sformatf("abort of context %0d took %0d cycles to its last record",
-                         aborts[a].ctx, cycle - aborts[a].cycle));
-        if (any_aborted) irq_expected[`BPD_IRQ_ABORT_DONE] = 1;
-        else irq_dont_care[`BPD_IRQ_ABORT_DONE] = 1;
+                         aborts[a].ctx, span));
+        if (aborts[a].cleared_while_pending) irq_dont_care[`BPD_IRQ_ABORT_DONE] = 1;
+        else pend_irq[`BPD_IRQ_ABORT_DONE] = 1;
       end
     endfunction
 
@@ -599,15 +843,24 @@ package bpd_tb_pkg;
         bit err, do_commit, do_abort, clear;
         int ctx, refused;
         bit [4:0] irq_clear;
+        bit [4:0] enable_before = model.irq_enable;
+        last_write_cycle = cycle;
         model.write(e.paddr, e.pwdata, e.pstrb, err, ctx, do_commit, do_abort, refused, clear,
                     irq_clear);
         if (e.pslverr != err)
           fail($sformatf("pslverr %0d on write of %h, expected %0d", e.pslverr, e.paddr, err));
-        irq_expected &= ~irq_clear;
-        irq_dont_care &= ~irq_clear;
-        if (clear) clear_counts();
+        if (irq_clear != 0) irq_clear_bits(irq_clear);
+        if (model.irq_enable != enable_before) irq_change = cycle;
+
+        // A clear that meets an increment leaves the increment
+        if (clear) begin
+          longint now[10];
+          get_counts(now);
+          foreach (now[i]) now[i] -= edge_counts[i];
+          put_counts(now);
+        end
         if (do_abort) abort(ctx);
-        if (do_commit && refused != 0) irq_expected[`BPD_IRQ_COMMIT_ERR] = 1;
+        if (do_commit && refused != 0) irq_set(`BPD_IRQ_COMMIT_ERR);
       end else begin
         bit [31:0] data, mask;
         bit err;
@@ -615,6 +868,49 @@ package bpd_tb_pkg;
         if (e.pslverr != err || (e.prdata & mask) != (data & mask))
           fail($sformatf("read of %h gave %h err %0d, expected %h err %0d (mask %h)", e.paddr,
                          e.prdata, e.pslverr, data, err, mask));
+        if (!err) check_live_read(e.paddr, e.prdata);
+      end
+    endfunction
+
+    // Registers that move with traffic, exact up to the cycle of a change
+    function void check_live_read(bit [11:0] addr, bit [31:0] value);
+      bit [11:0] a = {addr[11:2], 2'b00};
+      longint now[10];
+      get_counts(now);
+      if (a >= `BPD_REG_CNT_OCC && a <= `BPD_REG_CNT_OVERFLOW) begin
+        int i = (a - `BPD_REG_CNT_OCC) >> 2;
+        live_reads++;
+        if (value != 32'(now[i]) && value != 32'(edge_counts[i]))
+          fail($sformatf("counter at %h reads %0d, ledger has %0d (%0d before this cycle)", a,
+                         value, 32'(now[i]), 32'(edge_counts[i])));
+      end else if (a == `BPD_REG_IRQ_STATUS) begin
+        bit [4:0] open = irq_open_bits();
+        live_reads++;
+        if (value[31:5] != 0 || (value[4:0] & ~open) != (irq_expected & ~open))
+          fail($sformatf("IRQ_STATUS %b, expected %b (open %b)", value[4:0], irq_expected, open));
+      end else if (a == `BPD_REG_BUSY) begin
+        int lo = owned_hist[0], hi = owned_hist[0];
+        int slots = $countones(value[3:0]);
+        foreach (owned_hist[h]) begin
+          if (owned_hist[h] < lo) lo = owned_hist[h];
+          if (owned_hist[h] > hi) hi = owned_hist[h];
+        end
+        live_reads++;
+        if (value[31:10] != 0 || value[7:4] != 0 || slots < lo || slots > hi ||
+            (hi == 0 && value[9:8] != 0))
+          fail($sformatf("BUSY %h with %0d to %0d occasions owned (%s)", value, lo, hi,
+                         owned_text()));
+      end else if (a >= `BPD_REG_CTX_BASE && a < 12'h500 && a[6:0] == `BPD_CTX_STATUS) begin
+        int c = (a - `BPD_REG_CTX_BASE) >> 7;
+        bit all_on = 1, all_off = 1;
+        foreach (owned_ctx_hist[h]) begin
+          if (owned_ctx_hist[h][c]) all_off = 0;
+          else all_on = 0;
+        end
+        live_reads++;
+        if ((all_on && !value[12]) || (all_off && value[12]))
+          fail($sformatf("STATUS of context %0d bit 12 reads %0d, occasion owned %0d", c,
+                         value[12], all_on));
       end
     endfunction
 
@@ -627,11 +923,12 @@ package bpd_tb_pkg;
           occs[i].aborted = 1;
           occs[i].abort_cycle = cycle;
           if (!occs[i].ended) occs[i].aborted_streaming = 1;
+          if (!occs[i].ended || occs[i].last_cycle == cycle) occs[i].must_abort = 1;
           note.occs.push_back(occs[i]);
         end
       if (note.occs.size() == 0) begin
-        note.done = 1;
-        irq_expected[`BPD_IRQ_ABORT_DONE] = 1;
+        note.empty = 1;
+        note.due = cycle + 8;
       end
       aborts.push_back(note);
     endfunction

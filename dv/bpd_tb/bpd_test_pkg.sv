@@ -149,6 +149,7 @@ package bpd_test_pkg;
         sb.fail($sformatf("beat %0d not taken in the cycle of its register write", k));
         do cycles(1); while (soft_vif.drv_cb.tready !== 1'b1);
       end
+      stream.taken++;
       stream.idle();
       stream.send_range(item, k + 1, item.beats.size());
       cycles(1);
@@ -156,6 +157,8 @@ package bpd_test_pkg;
 
     // Waits for configuration threads started beside the stream
     int side_threads;
+    bit traffic_stop;
+    bit traffic_done;
 
     task wait_side_threads();
       while (side_threads > 0 || apb.busy) cycles(1);
@@ -177,6 +180,87 @@ package bpd_test_pkg;
         end
       end
       cycles(8);
+      if (stream.taken != sb.beats_total) begin
+        sb.fail($sformatf("stream driver counted %0d beats taken, the ports showed %0d",
+                          stream.taken, sb.beats_total));
+        stream.taken = sb.beats_total;
+      end
+      if (quiet_reads) quiet_check();
+    endtask
+
+    // Quiet point: every register that moves with traffic, checked by the
+    // ledger, and BUSY and the STATUS owned bits all clear
+    bit quiet_reads = 1;
+
+    task quiet_check();
+      bit [31:0] value;
+      for (int a = `BPD_REG_IRQ_STATUS; a <= `BPD_REG_CNT_OVERFLOW; a += 4)
+        if (a != `BPD_REG_CNT_CTRL && a != 12'h01C) apb.read(12'(a), value);
+      apb.read(`BPD_REG_BUSY, value);
+      if (sb.open_count() == 0) expect_that(value == 0, $sformatf("BUSY %h at a quiet point", value));
+      for (int c = 0; c < 8; c++) begin
+        apb.read(ctx_reg(c, `BPD_CTX_STATUS), value);
+        if (sb.open_count() == 0) expect_that(!value[12], $sformatf("context %0d owned at a quiet point", c));
+      end
+    endtask
+
+    // Register reads at random while traffic runs
+    bit poll_stop;
+    bit poll_running;
+
+    task poller(int pause_max = 30);
+      bit [31:0] value;
+      poll_running = 1;
+      while (!poll_stop) begin
+        int pick = $urandom_range(0, 13);
+        bit [11:0] addr;
+        if (pick < 10) addr = 12'(`BPD_REG_CNT_OCC + 4 * pick);
+        else if (pick == 10) addr = `BPD_REG_IRQ_STATUS;
+        else if (pick == 11) addr = `BPD_REG_BUSY;
+        else addr = ctx_reg($urandom_range(0, 7), `BPD_CTX_STATUS);
+        apb.read(addr, value);
+        cycles($urandom_range(0, pause_max));
+      end
+      poll_running = 0;
+    endtask
+
+    task stop_poller();
+      poll_stop = 1;
+      while (poll_running) cycles(1);
+      poll_stop = 0;
+    endtask
+
+    // Register write whose access phase falls in the cycle after the
+    // handshake of the last beat of the next occasion record, the cycle in
+    // which that record counts; other beats are let through one by one
+    task write_at_record_end(bit [11:0] addr, bit [31:0] data);
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b0;
+      while (apb.busy) cycles(1);
+      apb.busy = 1;
+      cycles(2);
+      forever begin
+        if (rec_vif.drv_cb.tvalid && rec_vif.drv_cb.tlast && sb.rec_beats.size() == 1 &&
+            sb.rec_beats[0][3:0] == `BPD_REC_OCCASION)
+          break;
+        if (rec_vif.drv_cb.tvalid) begin
+          rec_vif.drv_cb.tready <= 1'b1;
+          cycles(1);
+          rec_vif.drv_cb.tready <= 1'b0;
+        end
+        cycles(2);
+      end
+      apb.setup(1, addr, data, 4'hF);
+      rec_vif.drv_cb.tready <= 1'b1;
+      cycles(1);
+      apb_vif.drv_cb.penable <= 1'b1;
+      rec_vif.drv_cb.tready <= 1'b0;
+      cycles(1);
+      apb.idle();
+      apb.busy = 0;
+      cycles(2);
+      expect_that(sb.irq_set_cycle[`BPD_IRQ_RECORD] == sb.last_write_cycle,
+                  "write did not meet the occasion record");
     endtask
 
     // Counters, interrupt and the ledger at the end
@@ -267,6 +351,18 @@ package bpd_test_pkg;
         "throughput": test_throughput();
         "latency": test_latency();
         "retarget": test_retarget();
+        "live": test_live();
+        "races": test_races();
+        "abort_stream": test_abort_stream();
+        "abort_queue": test_abort_queue();
+        "abort_stall": test_stall(1);
+        "retarget_stall": test_stall(2);
+        "abort_loss": test_abort_loss();
+        "commit_refuse": test_commit_refuse();
+        "generation": test_generation();
+        "bp_patterns": test_bp_patterns();
+        "slots": test_slots();
+        "reset_mid": test_reset_mid();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -597,6 +693,8 @@ package bpd_test_pkg;
       bpd_occ_item item;
       bpd_ctx_cfg c = cfg_basic(2);
       int lengths[4] = '{1, 10, 18, 25};
+      int disabled_lengths[4] = '{1, 5, 9, 25};
+      int missing;
       configure(0, c);
 
       // Every reason against every length class, back to back
@@ -604,10 +702,11 @@ package bpd_test_pkg;
         foreach (lengths[l]) begin
           int ctx = (reason == 1) ? 7 : 0;
           int middle;
+          int length = (reason == 1) ? disabled_lengths[l] : lengths[l];
           item = new_occ(ctx, (reason == 2) ? 160 + l : l);
           item.frame();
-          if (lengths[l] < item.beats.size()) item.cut(lengths[l]);
-          else item.stretch(lengths[l] - item.beats.size());
+          if (length < item.beats.size()) item.cut(length);
+          else item.stretch(length - item.beats.size());
           if (reason == 3) begin
             if (item.beats.size() == 1) continue;
             middle = item.beats.size() / 2;
@@ -627,6 +726,8 @@ package bpd_test_pkg;
       send(item);
       cycles(2);
       expect_that(seen().reason == 0 && seen().dets == 1, "good occasion after malformed ones");
+      sb.mal_report(missing);
+      expect_that(missing == 0, $sformatf("%0d reachable malformed cells not hit", missing));
     endtask
 
     task test_commit();
@@ -848,6 +949,7 @@ package bpd_test_pkg;
       cycles(1);
       expect_that(soft_vif.drv_cb.tready === 1'b1, "beat refused in the first cycle after reset");
       expect_that(apb_vif.drv_cb.pready === 1'b1, "APB access stalled after reset");
+      if (soft_vif.drv_cb.tready === 1'b1) stream.taken++;
       apb.idle();
       apb.busy = 0;
       stream.idle();
@@ -941,19 +1043,22 @@ package bpd_test_pkg;
     endtask
 
     // Same traffic without and with retargets of context 0
-    task retarget_phase(bpd_occ_item items[$], bit retarget, output longint span);
+    task retarget_phase(bpd_occ_item items[$], int kind, output longint span);
       longint origin = sb.cycle;
       longint last_other = 0;
       int first_id = sb.next_id;
       bpd_ctx_cfg c = cfg_basic(8);
       fork
         foreach (items[n]) begin
-          if (retarget && n > 0 && n % 50 == 0) begin
+          if (kind != 0 && n > 0 && n % 50 == 0) begin
             side_threads++;
             fork
               begin
-                c.nid = c.nid + 1;
-                configure(0, c);
+                if (kind == 2) apb.command(0, 0, 1);
+                else begin
+                  c.nid = c.nid + 1;
+                  configure(0, c);
+                end
                 side_threads--;
               end
             join_none
@@ -987,6 +1092,735 @@ package bpd_test_pkg;
       $display("retarget: other contexts took %0d cycles without and %0d with retargets (%0.2f %%)",
                plain, moved, 100.0 * (real'(moved) - real'(plain)) / real'(plain));
       expect_that(moved * 100 <= plain * 102, "retargets cost the other contexts more than 2 %");
+    endtask
+    // Registers while traffic runs
+
+    task test_live();
+      int batches;
+      if (!$value$plusargs("batches=%d", batches)) batches = 4;
+      if (!$value$plusargs("bp=%d", sink.stall_pct)) sink.stall_pct = 20;
+      if (!$value$plusargs("gap=%d", stream.gap_pct)) stream.gap_pct = 10;
+      for (int c = 0; c < 4; c++) configure(c, cfg_random(8));
+      apb.write(`BPD_REG_IRQ_ENABLE, 32'h1F);
+      fork
+        poller();
+      join_none
+      for (int batch = 0; batch < batches; batch++) begin
+        for (int n = 0; n < 10; n++) begin
+          // Context 5 is never enabled, so its occasions end MALFORMED
+          int ctx = ($urandom_range(9) == 0) ? 5 : $urandom_range(0, 3);
+          int action = $urandom_range(0, 11);
+          if (action < 3) begin
+            side_threads++;
+            fork
+              begin
+                case (action)
+                  0: apb.write(`BPD_REG_IRQ_STATUS, 32'($urandom_range(1, 31)));
+                  1: apb.write(`BPD_REG_IRQ_ENABLE, 32'($urandom_range(0, 31)));
+                  default: apb.write(`BPD_REG_CNT_CTRL, 32'h1);
+                endcase
+                side_threads--;
+              end
+            join_none
+          end
+          send(random_occ(ctx, 2));
+        end
+        wait_side_threads();
+        stop_poller();
+        drain();
+        fork
+          poller();
+        join_none
+      end
+      stop_poller();
+      $display("live: %0d register reads checked against the ledger, irq checked on %0d cycles",
+               sb.live_reads, sb.irq_checks);
+    endtask
+
+    // Clears that meet the set or increment they clear
+    task test_races();
+      bpd_occ_item item;
+      bit [31:0] value;
+      configure(0, cfg_basic(8));
+      apb.write(`BPD_REG_IRQ_ENABLE, 32'h1F);
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b0;
+
+      for (int round = 0; round < 3; round++) begin
+        // W1C of RECORD in the cycle an occasion record leaves
+        apb.write(`BPD_REG_IRQ_STATUS, 32'h1F);
+        item = new_occ(0, round);
+        item.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+        item.frame();
+        send(item);
+        write_at_record_end(`BPD_REG_IRQ_STATUS, 32'h1F);
+        apb.read(`BPD_REG_IRQ_STATUS, value);
+        expect_that(value[`BPD_IRQ_RECORD], "W1C won over the RECORD set in its cycle");
+
+        // W1C of MALFORMED against a MALFORMED record
+        apb.write(`BPD_REG_IRQ_STATUS, 32'h1F);
+        item = new_occ(6, round);
+        item.frame();
+        send(item);
+        write_at_record_end(`BPD_REG_IRQ_STATUS, 32'h04);
+        apb.read(`BPD_REG_IRQ_STATUS, value);
+        expect_that(value[`BPD_IRQ_MALFORMED], "W1C won over the MALFORMED set in its cycle");
+
+        // Counter clear in the cycle of a record's increments
+        item = new_occ(0, 10 + round);
+        item.place(sb.model.active[0], 1, 16'h4601, 20, 0.0);
+        item.frame();
+        send(item);
+        write_at_record_end(`BPD_REG_CNT_CTRL, 32'h1);
+        apb.read(`BPD_REG_CNT_COMPLETE, value);
+        expect_that(value == 1, $sformatf("CNT_COMPLETE %0d after a clear met its increment", value));
+        apb.read(`BPD_REG_CNT_DECODES, value);
+        expect_that(value == 3, $sformatf("CNT_DECODES %0d after a clear met its increment", value));
+        apb.read(`BPD_REG_CNT_DETECT, value);
+        expect_that(value == 0, "CNT_DETECT counted a record that left before the clear");
+
+        // Counter clear in the cycle of a first beat
+        sink.manual = 0;
+        item = new_occ(0, 20 + round);
+        item.frame();
+        send_with_write(item, 0, `BPD_REG_CNT_CTRL, 32'h1);
+        apb.read(`BPD_REG_CNT_OCC, value);
+        expect_that(value == 1, $sformatf("CNT_OCC %0d after a clear met a first beat", value));
+        drain();
+        sink.manual = 1;
+        rec_vif.drv_cb.tready <= 1'b0;
+
+        // W1C one cycle after the set: either result, then a plain clear
+        apb.write(`BPD_REG_IRQ_STATUS, 32'h1F);
+        apb.read(`BPD_REG_IRQ_STATUS, value);
+        expect_that(value == 0, $sformatf("IRQ_STATUS %h after clearing every bit", value));
+      end
+      sink.manual = 0;
+    endtask
+
+    // Aborts of streaming occasions
+
+    task test_abort_stream();
+      bpd_ctx_cfg c = cfg_basic(8), b;
+      bpd_occ_item item;
+      bit [31:0] value;
+      configure(0, c);
+      configure(1, c);
+      apb.write(`BPD_REG_IRQ_ENABLE, 32'h1F);
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b1;
+
+      for (int round = 0; round < 4; round++) begin
+        stream.gap_pct = 20 + 15 * round;
+
+        // Early tlast with a changed tuser after the abort
+        item = new_occ(0, round);
+        item.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+        item.frame();
+        item.cut(30 + round);
+        item.tusers[20] = item.tusers[20] ^ 15'h0808;
+        send_with_write(item, 5 + round, ctx_reg(0, `BPD_CTX_CMD), 32'h2);
+        drain();
+        expect_that(seen().status_seen == `BPD_ST_ABORTED, "streaming occasion not ABORTED");
+        item = new_occ(0, 10 + round);
+        item.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+        item.frame();
+        send(item);
+        drain();
+        expect_that(seen().status_seen == `BPD_ST_COMPLETE && seen().det_seen == 1,
+                    "occasion after an aborted early tlast did not decode");
+
+        // Late tlast, and an occasion of another context streaming next
+        item = new_occ(0, 20 + round);
+        item.frame();
+        item.stretch(25);
+        send_with_write(item, 40, ctx_reg(0, `BPD_CTX_CMD), 32'h2);
+        item = new_occ(1, 30 + round);
+        item.place(sb.model.active[1], 1, 16'h4601, 20, 0.0);
+        item.frame();
+        send(item);
+        drain();
+        expect_that(seen().status_seen == `BPD_ST_COMPLETE, "other context after an abort");
+
+        // Abort on the last beat of a one-beat occasion
+        item = new_occ(0, 40 + round);
+        item.frame();
+        item.cut(1);
+        send_with_write(item, 0, ctx_reg(0, `BPD_CTX_CMD), 32'h2);
+        drain();
+        expect_that(seen().status_seen == `BPD_ST_ABORTED, "abort on first and last beat");
+      end
+
+      // Abort, then commit, in one write while an occasion streams; the
+      // aborted occasion keeps the old generation
+      b = c.copy();
+      b.nid = 16'h0321;
+      b.size = '{52, 0, 0, 0};
+      apb.write_cfg(0, b.pack());
+      item = new_occ(0, 50);
+      item.frame();
+      send_with_write(item, 30, ctx_reg(0, `BPD_CTX_CMD), 32'h3);
+      drain();
+      expect_that(seen().status_seen == `BPD_ST_ABORTED, "abort with commit missed the occasion");
+      item = new_occ(0, 51);
+      item.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+      item.frame();
+      send(item);
+      drain();
+      expect_that(seen().det_seen == 1 && seen().gen == sb.model.gen[0],
+                  "occasion after abort with commit");
+
+      // Both in the cycle of a first beat
+      apb.write_cfg(0, c.pack());
+      item = new_occ(0, 52);
+      item.frame();
+      send_with_write(item, 0, ctx_reg(0, `BPD_CTX_CMD), 32'h3);
+      drain();
+      expect_that(seen().status_seen == `BPD_ST_ABORTED, "abort with commit on a first beat");
+
+      // Abort with a refused commit: the abort still happens
+      b.lsize = 0;
+      apb.write_cfg(0, b.pack());
+      item = new_occ(0, 53);
+      item.frame();
+      send_with_write(item, 20, ctx_reg(0, `BPD_CTX_CMD), 32'h3);
+      drain();
+      expect_that(seen().status_seen == `BPD_ST_ABORTED && sb.model.status_reason[0] == 1,
+                  "abort with a refused commit");
+
+      // Aborts that find nothing set ABORT_DONE within 8 cycles
+      for (int round = 0; round < 3; round++) begin
+        apb.write(`BPD_REG_IRQ_STATUS, 32'h1F);
+        if (round == 2) begin
+          item = new_occ(1, 60);
+          item.frame();
+          fork
+            send(item);
+          join_none
+          cycles(20);
+        end
+        apb.command(round == 0 ? 3 : 0, 0, 1);
+        cycles(8);
+        apb.read(`BPD_REG_IRQ_STATUS, value);
+        expect_that(value[`BPD_IRQ_ABORT_DONE], "ABORT_DONE not set within 8 cycles by an empty abort");
+        for (int t = 0; t < 40 && !value[`BPD_IRQ_ABORT_DONE]; t++) apb.read(`BPD_REG_IRQ_STATUS, value);
+        $display("abort_stream: empty abort, ABORT_DONE read set %0d cycles after the CMD write",
+                 sb.cycle - sb.last_write_cycle);
+        drain();
+      end
+      sink.manual = 0;
+    endtask
+
+    // Abort with a full record queue ahead and the other core on an N = 512
+    // job of another context; m_axis_tready rises with the CMD write
+    task test_abort_queue();
+      bpd_ctx_cfg c0 = cfg_basic(16), c2 = cfg_basic(4);
+      int rounds;
+      int both_busy = 0;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 8;
+      c0.size = '{140, 0, 0, 0};
+      c0.m[0] = '{0, 0, 3, 0, 0};
+      c2.size = '{40, 0, 0, 0};
+      c2.m[0] = '{4, 0, 0, 0, 0};
+      configure(0, c0);
+      configure(1, cfg_heavy());
+      configure(2, c2);
+      sink.manual = 1;
+      for (int round = 0; round < rounds; round++) begin
+        bpd_occ_item fill = new_occ(2, round), mine = new_occ(0, round), other = new_occ(1, round);
+        bit [31:0] value;
+        traffic_done = 0;
+        for (int j = 0; j < 4; j++) fill.place(sb.model.active[2], j, 16'h4601, 20, 0.0);
+        fill.frame();
+        mine.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+        mine.frame();
+        void'(other.place_random(sb.model.active[1], 2, 20, 0.0));
+        other.frame();
+        rec_vif.drv_cb.tready <= 1'b0;
+        fork
+          begin
+            stream.send(fill);
+            stream.send(mine);
+            stream.send(other);
+            traffic_done = 1;
+          end
+        join_none
+        while (sb.last_occ() == null || sb.last_occ().ctx != 0 || !sb.last_occ().ended) cycles(1);
+        cycles(40 + 300 * round);
+        apb.read(`BPD_REG_BUSY, value);
+        if (value[9:8] == 2'b11) both_busy++;
+
+        // CMD write with m_axis_tready high from its access phase on
+        while (apb.busy) cycles(1);
+        apb.busy = 1;
+        apb.setup(1, ctx_reg(0, `BPD_CTX_CMD), 32'h2, 4'hF);
+        cycles(1);
+        apb_vif.drv_cb.penable <= 1'b1;
+        rec_vif.drv_cb.tready <= 1'b1;
+        cycles(1);
+        apb.idle();
+        apb.busy = 0;
+        while (!traffic_done) cycles(1);
+        drain();
+      end
+      $display("abort_queue: worst %0d cycles from the CMD write to the last record, both cores busy at %0d of %0d aborts",
+               sb.worst_abort, both_busy, rounds);
+      sink.manual = 0;
+    endtask
+
+    // Stalls of other contexts during aborts (kind 1) or retargets (kind 2)
+
+    function bpd_ctx_cfg cfg_stall0();
+      bpd_ctx_cfg c = cfg_basic(16);
+      c.size = '{140, 0, 0, 0};
+      c.m[0] = '{0, 0, 4, 2, 0};
+      return c;
+    endfunction
+
+    task stall_phase(bpd_occ_item items[$], int kind, int delays[$], output longint times[$]);
+      longint origin;
+      int first_id;
+      int ctx0_sent = 0;
+      bpd_ctx_cfg c0 = cfg_stall0();
+      // Kinds 3 and 4 stream context 0 with a CMD write on beat 10: an abort
+      // of the enabled context, or nothing while it is disabled, so that
+      // neither decodes and the other contexts see the same load
+      c0.enable = (kind != 4);
+      configure(0, c0);
+      drain();
+      origin = sb.cycle;
+      first_id = sb.next_id;
+      foreach (items[n]) begin
+        if (kind >= 3 && items[n].ctx == 0)
+          send_with_write(items[n], 10, ctx_reg(0, `BPD_CTX_CMD), (kind == 3) ? 32'h2 : 32'h0);
+        else stream.send(items[n]);
+        if ((kind == 1 || kind == 2) && items[n].ctx == 0) begin
+          int delay = delays[ctx0_sent++];
+          side_threads++;
+          fork
+            begin
+              cycles(delay);
+              if (kind == 1) apb.command(0, 0, 1);
+              else begin
+                c0.nid = c0.nid + 1;
+                configure(0, c0);
+              end
+              side_threads--;
+            end
+          join_none
+        end
+      end
+      wait_side_threads();
+      drain();
+      times.delete();
+      foreach (sb.occs[i])
+        if (sb.occs[i].id >= first_id && sb.occs[i].ctx != 0) begin
+          foreach (sb.occs[i].det_cycle[d]) times.push_back(sb.occs[i].det_cycle[d] - origin);
+          times.push_back(sb.occs[i].close_cycle - origin);
+        end
+    endtask
+
+    task test_stall(int kind);
+      int occasions;
+      bpd_occ_item items[$];
+      int delays[$];
+      longint plain[$], moved[$];
+      longint one_decode, worst = -1000000, best = 1000000;
+      bpd_ctx_cfg probe = cfg_basic(4);
+      bpd_occ_item item;
+      if (!$value$plusargs("occasions=%d", occasions)) occasions = 64;
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b1;
+
+      // One decode of N = 512, K = 164, L = 8 at the ports
+      probe.size = '{140, 0, 0, 0};
+      probe.m[0] = '{0, 0, 1, 0, 0};
+      configure(4, probe);
+      item = new_occ(4, 0);
+      item.frame();
+      send(item);
+      drain();
+      one_decode = seen().close_cycle - seen().last_cycle;
+
+      for (int ctx = 1; ctx < 4; ctx++) configure(ctx, cfg_basic(8));
+      configure(0, cfg_stall0());
+      for (int n = 0; n < occasions; n++) begin
+        int ctx = n % 4;
+        item = new_occ(ctx, n % 160, 1.0);
+        void'(item.place_random(sb.model.active[ctx], 1, 20, 0.5));
+        item.frame();
+        items.push_back(item);
+        if (ctx == 0) delays.push_back($urandom_range(0, 1500));
+      end
+      stall_phase(items, 0, delays, plain);
+      stall_phase(items, kind, delays, moved);
+      expect_that(plain.size() == moved.size(), "other contexts sent different records");
+      foreach (plain[i])
+        if (i < moved.size()) begin
+          if (moved[i] - plain[i] > worst) worst = moved[i] - plain[i];
+          if (moved[i] - plain[i] < best) best = moved[i] - plain[i];
+        end
+      $display("%s: one blind decode %0d cycles at the ports (limit 1600), other contexts' records moved by %0d to %0d cycles",
+               kind == 1 ? "abort_stall" : "retarget_stall", one_decode, best, worst);
+
+      // Aborts on beat 10 against the same occasions ending MALFORMED
+      if (kind == 1) begin
+        longint worst_all = worst;
+        worst = -1000000;
+        best = 1000000;
+        stall_phase(items, 4, delays, plain);
+        stall_phase(items, 3, delays, moved);
+        expect_that(plain.size() == moved.size(), "other contexts sent different records");
+        foreach (plain[i])
+          if (i < moved.size()) begin
+            if (moved[i] - plain[i] > worst) worst = moved[i] - plain[i];
+            if (moved[i] - plain[i] < best) best = moved[i] - plain[i];
+          end
+        $display("abort_stall: aborts on beat 10 against disabled occasions moved the records by %0d to %0d cycles",
+                 best, worst);
+        if (worst_all > worst) worst = worst_all;
+      end
+      expect_that(one_decode <= 1600, "one N = 512, L = 8 decode above 1,600 cycles");
+      expect_that(worst <= one_decode,
+                  $sformatf("a record of another context was delayed %0d cycles", worst));
+      sink.manual = 0;
+    endtask
+
+    task test_abort_loss();
+      int occasions = $test$plusargs("long") ? 1000 : 150;
+      bpd_occ_item items[$];
+      longint plain, moved;
+      if (!$value$plusargs("bp=%d", sink.stall_pct)) sink.stall_pct = 10;
+      for (int ctx = 0; ctx < 4; ctx++) configure(ctx, cfg_basic(8));
+      for (int n = 0; n < occasions; n++) begin
+        bpd_occ_item item = new_occ(n % 4, n % 160, 1.0);
+        void'(item.place_random(sb.model.active[n%4], 1, 20, 0.5));
+        item.frame();
+        items.push_back(item);
+      end
+      retarget_phase(items, 0, plain);
+      retarget_phase(items, 2, moved);
+      $display("abort_loss: other contexts took %0d cycles without and %0d with aborts (%0.2f %%)",
+               plain, moved, 100.0 * (real'(moved) - real'(plain)) / real'(plain));
+      expect_that(moved * 100 <= plain * 102, "aborts cost the other contexts more than 2 %");
+    endtask
+
+    // Commit refusals, one reason at a time and in pairs
+
+    task test_commit_refuse();
+      bpd_ctx_cfg good = cfg_basic(16);
+      bit [31:0] value;
+      int cases = 26;
+      apb.write(`BPD_REG_IRQ_ENABLE, 32'h02);
+      for (int n = 0; n < cases; n++) begin
+        bpd_ctx_cfg bad = good.copy();
+        int want;
+        int ctx = n % 8;
+        bpd_occ_item item;
+        bit [3:0] gen_before;
+        case (n)
+          0: begin bad.lsize = 0; want = 1; end
+          1: begin bad.lsize = 9; want = 1; end
+          2: begin bad.ncce = 0; want = 1; end
+          3: begin bad.ncce = 136; want = 1; end
+          4: begin bad.coreset = 3; want = 1; end
+          5: begin bad.m[0][2] = 9; want = 1; end
+          6: begin bad.m[1][0] = 9; want = 0; end
+          7: begin bad.size[1] = 11; want = 2; end
+          8: begin bad.size[3] = 141; want = 2; end
+          9: begin bad.size = '{12, 140, 0, 0}; bad.set_sizes[0] = 4'b0011; want = 0; end
+          10: begin bad.ncce = 8; bad.m[0][4] = 1; want = 3; end
+          11: begin bad.m[0][4] = 1; want = 0; end
+          12: begin bad.ncce = 8; bad.m[1][4] = 1; want = 0; end
+          13: begin bad.set_rntis[0] = 4'b1000; want = 4; end
+          14: begin bad.rnti_en = 4'b0000; want = 4; end
+          15: begin bad.set_en[1] = 1; bad.set_ue[1] = 1; bad.ue_rnti = 0; want = 5; end
+          16: begin bad.set_ue[1] = 1; bad.m[1] = '{1, 0, 0, 0, 0}; bad.ue_rnti = 0; want = 0; end
+          17, 18: begin
+            // 64 pairs pass; one more at AL 4 in set 1 is refused
+            bad.ncce = 32;
+            bad.size = '{20, 30, 40, 50};
+            bad.set_sizes[0] = 4'b1111;
+            bad.m[0] = '{8, 8, 0, 0, 0};
+            bad.set_en[1] = (n == 18);
+            bad.m[1] = '{0, 0, 1, 0, 0};
+            want = (n == 18) ? 6 : 0;
+          end
+          19: begin
+            // Skipped pairs are outside the count
+            bad.ncce = 32;
+            bad.size = '{140, 140, 140, 140};
+            bad.set_sizes[0] = 4'b1111;
+            bad.m[0] = '{8, 8, 8, 0, 0};
+            want = 0;
+          end
+          20: begin
+            // Merged pairs are inside it
+            bad.ncce = 32;
+            bad.size = '{20, 30, 40, 50};
+            bad.set_sizes = '{4'b1111, 4'b1111};
+            bad.set_en = '{1, 1};
+            bad.m[0] = '{8, 0, 0, 0, 0};
+            bad.m[1] = '{8, 0, 0, 0, 1};
+            want = 6;
+          end
+          21: begin bad.lsize = 9; bad.size[1] = 11; want = 1; end
+          22: begin bad.size[1] = 11; bad.ncce = 8; bad.m[0][4] = 1; want = 2; end
+          23: begin bad.ncce = 8; bad.m[0][4] = 1; bad.set_rntis[0] = 4'b1000; want = 3; end
+          24: begin
+            bad.set_rntis[0] = 4'b1000;
+            bad.set_en[1] = 1;
+            bad.set_ue[1] = 1;
+            bad.ue_rnti = 0;
+            want = 4;
+          end
+          default: begin
+            bad.set_en[1] = 1;
+            bad.set_ue[1] = 1;
+            bad.ue_rnti = 0;
+            bad.size = '{20, 30, 40, 50};
+            bad.set_sizes[0] = 4'b1111;
+            bad.m[0] = '{8, 8, 2, 0, 0};
+            want = 5;
+          end
+        endcase
+
+        configure(ctx, good);
+        gen_before = sb.model.gen[ctx];
+        apb.write(`BPD_REG_IRQ_STATUS, 32'h1F);
+        apb.write(`BPD_REG_COMMIT_ERR, 32'hFF);
+        apb.write_cfg(ctx, bad.pack());
+        apb.command(ctx, 1, 0);
+        cycles(1);
+        expect_that(commit_check(bad.pack()) == want && sb.model.status_reason[ctx] == want,
+                    $sformatf("case %0d: model refuses with %0d, expected %0d", n,
+                              sb.model.status_reason[ctx], want));
+        apb.read(ctx_reg(ctx, `BPD_CTX_STATUS), value);
+        apb.read(`BPD_REG_COMMIT_ERR, value);
+        apb.read(`BPD_REG_IRQ_STATUS, value);
+        for (int w = 0; w < CFG_WORDS; w++) apb.read(ctx_reg(ctx, 7'(`BPD_CTX_ACTIVE + 4 * w)), value);
+        cycles(4);
+        expect_that(apb_vif.irq === (want != 0), $sformatf("case %0d: irq %b", n, apb_vif.irq));
+
+        // The context still decodes on what is active
+        if (n % 4 == 0) begin
+          item = new_occ(ctx, n);
+          item.place(sb.model.active[ctx], 0, 16'h4601, 20, 0.0);
+          item.frame();
+          send(item);
+          drain();
+          expect_that(seen().dets == 1 && (want == 0 || seen().gen == gen_before),
+                      $sformatf("case %0d: occasion after the commit", n));
+        end
+
+        // A passing commit clears the refusal
+        if (want != 0) begin
+          apb.write(`BPD_REG_COMMIT_ERR, 32'(1 << ((ctx + 1) % 8)));
+          apb.read(`BPD_REG_COMMIT_ERR, value);
+          apb.write(`BPD_REG_COMMIT_ERR, 32'(1 << ctx));
+          apb.read(`BPD_REG_COMMIT_ERR, value);
+          configure(ctx, good);
+          apb.read(ctx_reg(ctx, `BPD_CTX_STATUS), value);
+          expect_that(value[4] == 0 && value[10:8] == 0, "passing commit left the refusal");
+        end
+      end
+    endtask
+
+    // Generations 1 to 15, the wrap to 0 and on, carried in the records
+    task test_generation();
+      bpd_ctx_cfg c = cfg_basic(4);
+      bit [31:0] value;
+      c.m[0] = '{2, 0, 0, 0, 0};
+      for (int n = 0; n < 20; n++) begin
+        bpd_occ_item item;
+        c.nid = 16'(n);
+        if (n == 9) begin
+          bpd_ctx_cfg bad = c.copy();
+          bad.ncce = 0;
+          apb.write_cfg(2, bad.pack());
+          apb.command(2, 1, 0);
+        end
+        configure(2, c);
+        apb.read(ctx_reg(2, `BPD_CTX_STATUS), value);
+        item = new_occ(2, n);
+        item.place(sb.model.active[2], n % 2, 16'h4601, 20, 0.0);
+        item.frame();
+        send(item);
+        drain();
+        expect_that(seen().gen == 4'(n + 1) && seen().status_seen == `BPD_ST_COMPLETE &&
+                    seen().det_seen == 1, $sformatf("occasion after commit %0d", n + 1));
+      end
+    endtask
+
+    // Every record backpressure pattern
+    task test_bp_patterns();
+      for (int c = 0; c < 3; c++) configure(c, cfg_random(10));
+      for (int p = 0; p < 6; p++) begin
+        sink.pattern = p;
+        sink.stall_pct = 40;
+        stream.gap_pct = (p % 2) ? 0 : 15;
+        for (int n = 0; n < 8; n++) send(random_occ($urandom_range(0, 3), 3));
+        drain();
+      end
+      sink.pattern = 0;
+    endtask
+
+    // Four slots owned behind a long record backpressure
+    task test_slots();
+      bpd_ctx_cfg c = cfg_basic(4);
+      bit [31:0] value;
+      c.m[0] = '{1, 0, 0, 0, 0};
+      configure(0, c);
+      sink.manual = 1;
+      for (int round = 0; round < 3; round++) begin
+        bpd_occ_item fifth;
+        int low = 0;
+        longint closed;
+        rec_vif.drv_cb.tready <= 1'b0;
+
+        // Malformed one-beat occasions, then decoding ones
+        for (int n = 0; n < 4; n++) begin
+          bpd_occ_item item = new_occ((n < round) ? 0 : 5, n);
+          if (item.ctx == 5) begin
+            item.frame();
+            item.cut(1);
+          end else begin
+            item.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+            item.frame();
+          end
+          send(item);
+        end
+        cycles(3000);
+        apb.read(`BPD_REG_BUSY, value);
+        expect_that(value[3:0] == 4'hF, $sformatf("BUSY %h with four occasions owned", value));
+        apb.read(ctx_reg(5, `BPD_CTX_STATUS), value);
+
+        // The fifth first beat waits with s_axis_tready low
+        fifth = new_occ(0, 10 + round);
+        fifth.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+        fifth.frame();
+        stream.put(fifth, 0);
+        for (int t = 0; t < 2000; t++) begin
+          cycles(1);
+          if (!soft_vif.drv_cb.tready) low++;
+        end
+        expect_that(low == 2000, $sformatf("s_axis_tready high on %0d cycles with four slots owned",
+                                           2000 - low));
+        expect_that(sb.n_occ % 5 == 4, "fifth occasion accepted with four slots owned");
+        stream.idle();
+
+        // One record out frees one slot
+        fork
+          stream.send(fifth);
+        join_none
+        closed = sb.n_complete + sb.n_malformed;
+        rec_vif.drv_cb.tready <= 1'b1;
+        while (sb.n_complete + sb.n_malformed == closed) cycles(1);
+        rec_vif.drv_cb.tready <= 1'b0;
+        cycles(200);
+        expect_that(sb.last_occ().tag == fifth.tag && sb.last_occ().ctx == 0,
+                    "fifth occasion not accepted after a slot was freed");
+        rec_vif.drv_cb.tready <= 1'b1;
+        drain();
+      end
+      sink.manual = 0;
+    endtask
+
+    // Reset in the middle of a record beat, a streaming occasion and decodes,
+    // then a beat, an APB access and m_axis_tready in the first cycle after it
+    task test_reset_mid();
+      int rounds;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 9;
+      for (int round = 0; round < rounds; round++) begin
+        int kind = round % 3;
+        bit [31:0] value;
+        bpd_occ_item item;
+        bpd_ctx_cfg c = cfg_basic(16);
+        c.m[0] = '{2, 2, 2, 1, 1};
+        configure(0, c);
+        configure(1, cfg_basic(8));
+        sink.manual = (kind == 0);
+        rec_vif.drv_cb.tready <= (kind != 0);
+        sink.stall_pct = 30;
+        traffic_stop = 0;
+        traffic_done = 0;
+        fork
+          begin
+            for (int n = 0; n < 8 && !traffic_stop; n++) begin
+              bpd_occ_item occ = new_occ(n % 2, n);
+              void'(occ.place_random(sb.model.active[n%2], 3, 20, 0.0));
+              occ.frame();
+              stream.send(occ);
+            end
+            traffic_done = 1;
+          end
+        join_none
+
+        // Trigger
+        case (kind)
+          0: begin
+            while (!rec_vif.drv_cb.tvalid) cycles(1);
+            rec_vif.drv_cb.tready <= 1'b1;
+            cycles(1);
+            rec_vif.drv_cb.tready <= 1'b0;
+            cycles(3 + $urandom_range(0, 20));
+            expect_that(rec_vif.drv_cb.tvalid && sb.rec_beats.size() > 0,
+                        "reset not in the middle of a record");
+          end
+          1: begin
+            while (sb.current == null || sb.current.beats < 5 + 7 * round) cycles(1);
+          end
+          default: begin
+            value = 0;
+            while (value[9:8] == 0) apb.read(`BPD_REG_BUSY, value);
+            cycles($urandom_range(0, 200));
+          end
+        endcase
+        traffic_stop = 1;
+
+        // Reset, and every port busy in the first cycle after it
+        $display("reset_mid: round %0d, reset at cycle %0d", round, sb.cycle);
+        item = new_occ(round % 2, 100 + round);
+        item.frame();
+        stream.abandon = 1;
+        apb.abandon = 1;
+        sys_vif.drv_cb.rst_drive_n <= 1'b0;
+        cycles(1);
+        stream.idle();
+        apb.idle();
+        cycles($urandom_range(1, 4));
+        while (!traffic_done) cycles(1);
+        stream.abandon = 0;
+        apb.abandon = 0;
+        apb.busy = 1;
+        sink.manual = 1;
+        rec_vif.drv_cb.tready <= 1'b0;
+        case (round % 3)
+          0: apb.setup(1, `BPD_REG_IRQ_ENABLE, 32'h1F, 4'hF);
+          1: apb.setup(0, `BPD_REG_ID, 32'h0, 4'h0);
+          default: apb.setup(1, ctx_reg(round % 2, `BPD_CTX_CMD), 32'h1, 4'hF);
+        endcase
+        cycles(1);
+        apb_vif.drv_cb.penable <= 1'b1;
+        stream.put(item, 0);
+        rec_vif.drv_cb.tready <= 1'b1;
+        sys_vif.drv_cb.rst_drive_n <= 1'b1;
+        cycles(1);
+        expect_that(soft_vif.drv_cb.tready === 1'b1, "beat refused in the first cycle after reset");
+        expect_that(apb_vif.drv_cb.pready === 1'b1, "APB access stalled after reset");
+        expect_that(rec_vif.drv_cb.tvalid === 1'b0, "record offered in the first cycle after reset");
+        if (soft_vif.drv_cb.tready === 1'b1) stream.taken++;
+        apb.idle();
+        apb.busy = 0;
+        stream.idle();
+        stream.send_range(item, 1, item.beats.size());
+        foreach (tags[t]) tags[t] = 0;
+        sink.manual = 0;
+        drain();
+        expect_that(seen() != null && seen().status_seen == `BPD_ST_MALFORMED,
+                    "occasion after reset did not end MALFORMED (DISABLED)");
+      end
+      $display("reset_mid: %0d occasions ended by reset", sb.dropped_by_reset);
     endtask
   endclass
 

@@ -8,6 +8,7 @@ dv/checkers/bpd_search_chk.sv
 dv/checkers/bpd_seq_chk.sv
 dv/checkers/bpd_frozen_chk.sv
 dv/checkers/bpd_core_chk.sv
+dv/checkers/bpd_scd_chk.sv
 dv/checkers/bpd_post_chk.sv
 dv/model/bpd_model_dec_pkg.sv
 dv/model/bpd_model_pkg.sv

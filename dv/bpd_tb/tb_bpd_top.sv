@@ -62,6 +62,7 @@ module tb_bpd_top;
     input psel = apb_if.psel, penable = apb_if.penable, pwrite = apb_if.pwrite;
     input paddr = apb_if.paddr, pwdata = apb_if.pwdata, pstrb = apb_if.pstrb;
     input prdata = apb_if.prdata, pready = apb_if.pready, pslverr = apb_if.pslverr;
+    input irq = apb_if.irq;
   endclocking
 
   bpd_env env;
@@ -104,6 +105,10 @@ module tb_bpd_top;
       e.pstrb = mon_cb.pstrb;
       e.prdata = mon_cb.prdata;
       e.pslverr = mon_cb.pslverr;
+      e.irq = mon_cb.irq;
+      e.s_valid = mon_cb.s_valid;
+      e.s_ready = mon_cb.s_ready;
+      e.m_valid = mon_cb.m_valid;
       env.sb.on_edge(e, mon_cb.rst_n);
       if (e.beat || e.m_beat) last_activity = cycle;
     end

@@ -322,6 +322,7 @@ package bpd_model_pkg;
     // Abort
     bit aborted;
     bit aborted_streaming;
+    bit must_abort;
     longint abort_cycle;
     bit abort_deadline;
 
@@ -341,6 +342,7 @@ package bpd_model_pkg;
 
     // Ledger
     int det_seen;
+    longint det_cycle[$];
     bit closed;
     int status_seen;
     longint close_cycle;
