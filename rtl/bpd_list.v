@@ -119,6 +119,10 @@ module bpd_list (
   // cannot reach the list sooner than three cycles after the answer.
   wire [K_W-1:0] column_index = job_k - 8'd1 - pos_reg;
 
+  // Every 8-bit count reads inside this table, and counts past K read zero.
+  localparam POS_ENTRIES = 1 << K_W;
+  wire [POS_ENTRIES*K_W-1:0] pos_table = {{(POS_ENTRIES - `BPD_K_MAX) * K_W{1'b0}}, job_pos_flat};
+
   always @(posedge clk) begin
     if (pass_begin) begin
       info_count_reg <= {K_W{1'b0}};
@@ -128,7 +132,7 @@ module bpd_list (
   end
 
   always @(posedge clk) begin
-    pos_reg <= (info_count_reg <= K_LAST) ? job_pos_flat[info_count_reg*K_W+:K_W] : {K_W{1'b0}};
+    pos_reg <= pos_table[info_count_reg*K_W+:K_W];
     onehot_reg <= (pos_reg < job_a) ? {{(A_MAX - 1) {1'b0}}, 1'b1} << pos_reg : {A_MAX{1'b0}};
     column_reg <= (column_index <= K_LAST) ? BPD_CRC_COL[column_index*CRC_W+:CRC_W] : {CRC_W{1'b0}};
   end

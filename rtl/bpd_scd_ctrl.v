@@ -175,8 +175,9 @@ module bpd_scd_ctrl (
   reg                            next_leaf;
   reg                            next_info;
   reg                            next_rate0;
-  wire    [                 8:1] rate0_at_end;
-  wire    [                 8:1] rate0_at_pos;
+  // Levels 0 and 9 to 15 have no rate-0 flag and read zero
+  wire    [                15:0] rate0_at_end;
+  wire    [                15:0] rate0_at_pos;
 
   integer                        path;
 
@@ -197,9 +198,14 @@ module bpd_scd_ctrl (
   // level only selects among them
   genvar level;
   generate
-    for (level = 1; level <= 8; level = level + 1) begin : g_rate0
-      assign rate0_at_end[level] = r0_flag(fd_r0, level, op_end_reg[POS_W-1:1]);
-      assign rate0_at_pos[level] = r0_flag(fd_r0, level, op_pos_reg[POS_W-1:1]);
+    for (level = 0; level < 16; level = level + 1) begin : g_rate0
+      if (level >= 1 && level <= 8) begin : g_flag
+        assign rate0_at_end[level] = r0_flag(fd_r0, level, op_end_reg[POS_W-1:1]);
+        assign rate0_at_pos[level] = r0_flag(fd_r0, level, op_pos_reg[POS_W-1:1]);
+      end else begin : g_none
+        assign rate0_at_end[level] = 1'b0;
+        assign rate0_at_pos[level] = 1'b0;
+      end
     end
   endgenerate
 

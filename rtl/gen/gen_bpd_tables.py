@@ -18,6 +18,8 @@ from py3gpp.helper import generate_5g_ranking, polar_precode_interleave
 from py3gpp.nrCRCEncode import nrCRCEncode
 
 K_MAX = 164
+# The CRC tables run to 255, so that an 8-bit index never reads past their end
+TABLE_ENTRIES = 256
 CRC_W = 24
 CRC_POLY = (1 << 24) | 0b1_1011_0010_1011_0001_0001_0111  # D^24 + ... + 1
 CHECKS = 200
@@ -53,7 +55,7 @@ def x_power_mod(j):
 
 
 def crc_columns():
-    return [x_power_mod(j) for j in range(K_MAX)]
+    return [x_power_mod(j) for j in range(TABLE_ENTRIES)]
 
 
 def crc_ones(k):
@@ -125,10 +127,10 @@ def main():
         "",
         packed("BPD_SUBBLOCK_INV", 5, inverse, "Inverse of the sub-block pattern"),
         "",
-        packed("BPD_CRC_COL", 24, columns, "x^j mod g(x) of CRC-24C, j = 0 to 163"),
+        packed("BPD_CRC_COL", 24, columns, "x^j mod g(x) of CRC-24C, j = 0 to 255"),
         "",
-        packed("BPD_CRC_ONES", 24, [crc_ones(k) for k in range(K_MAX + 1)],
-               "Remainder of the 24 leading ones for K = 0 to 164"),
+        packed("BPD_CRC_ONES", 24, [crc_ones(k) for k in range(TABLE_ENTRIES)],
+               "Remainder of the 24 leading ones for K = 0 to 255"),
         "",
     ]
     Path(args.out).write_text("\n".join(body))
