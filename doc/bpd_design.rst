@@ -234,3 +234,643 @@ queue. It keeps the occasion list in acceptance order from post_occ_push and
 post_info_*, emits ABORTED records on abort_valid for every listed occasion of
 the context that has no record yet, and reports job_done, rec_sent and the
 ev_* events.
+
+Further signals
+~~~~~~~~~~~~~~~
+
+These signals complete the tables above.
+
+================================  ====  ========  ============================================
+Signal                            Dir   Width     Meaning
+================================  ====  ========  ============================================
+bpd_seq exp_live_skipped_flat     in    2 × 9     bpd_search's live_skipped_flat
+bpd_seq exp_live_merged_flat      in    2 × 9     bpd_search's live_merged_flat
+bpd_seq os_flat, os_owned         in    4 × OS,   snapshots (context of each slot) and
+                                        4         ownership from bpd_regs
+bpd_seq abort_valid, abort_ctx    in    1, 3      from bpd_regs
+bpd_seq buf_release               out   2         to bpd_ingest
+bpd_seq occ_release               out   4         to bpd_regs
+bpd_seq exp_cancel                out   2         to bpd_search
+bpd_post res_valid, res_ready     in,   2, 2      core c in bit c
+                                  out
+bpd_post res_jd_flat              in    2 × JD    core c in entry c
+bpd_post res_data_flat            in    2 × RES   core c in entry c
+bpd_post os_flat                  in    4 × OS    header fields of the records
+bpd_post abort_valid, abort_ctx   in    1, 3      from bpd_regs
+================================  ====  ========  ============================================
+
+Decoder core
+------------
+
+A core (``bpd_core``) holds one tree walker with its datapath (``bpd_scd``)
+and one path list (``bpd_list``). The front end loads a job into the spare
+half of the core's channel buffer and frozen descriptor, and the core decodes
+its halves in load order. A half is free, loaded or running. ``ld_ready`` is
+high while the spare half is free, and the spare half moves to the other half
+only when it has been taken and the other one is free, so the front end writes
+one half from its first word to ``ld_done``. A loaded half starts in the cycle
+after the decode before it has handed its result to the result register, so a
+busy core goes from one decode to the next with no gap for loading.
+
+Tree walk
+~~~~~~~~~
+
+The walk holds the operation being issued as two numbers: the level it reads
+and the first leaf of the child it computes. While one operation issues, the
+next one is formed from the frozen descriptor of the running half. When the
+child is neither a leaf nor a rate-0 node, the next operation is an f into
+that child. When it is a leaf or a rate-0 node, the walk adds the child's
+width to its first leaf. The trailing zeros of that sum give the level of the
+next node to compute, which is the right sibling of the lowest ancestor that
+is a left child, so the next operation is a g one level above it. The sum
+reaching N ends the decode. For example, after the leaf at position 11 the
+sum is 12, which has two trailing zeros, so the walk computes the node of four
+leaves that starts at leaf 12 with a g at level 3. The root reads the channel
+buffer for N = 128, 256 and 512 alike. Only the level of the root and the
+address of the upper half of the codeword differ.
+
+Every path has 16 min-sum lanes. An operation of 2\ :sup:`d` outputs takes
+max(1, 2\ :sup:`d`/16) cycles, one chunk of 16 outputs per cycle. A chunk is
+issued (operands read and registered), executed (f or g computed and written
+to the path's own LLR memory and to a result register) and, for a rate-0 node,
+summed. An f always follows the operation that produced its input, so a node
+of one chunk is taken from the result register, and the upper chunk of a node
+of two chunks too. No operation waits for a write.
+
+Pointers and partial sums
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each path keeps one pointer per tree level 1 to 8, naming the physical path
+whose LLR memory holds its copy of that level. An operation writes every
+path's own memory and points every path at itself for the level it writes. At
+a fork, each new path copies its parent's pointers and partial sums in one
+cycle, and no LLR moves. A level is only rewritten when the walk computes a
+new node there, and then every path rewrites it, so a pointer never names a
+stale copy.
+
+The partial sums of a path hold the left-child sums of levels 0 to 8 (511
+bits). When a leaf or a rate-0 node finishes, its sums are folded up through
+the stored left siblings and land at the level of the next node of the walk,
+where the next g reads them. A rate-0 node folds zeros.
+
+Rate-0 nodes
+~~~~~~~~~~~~
+
+The walk meets a node before its descendants, so the first node it finds with
+its rate-0 flag set is the maximal one, whether the descriptor flags every
+all-frozen node or only the maximal ones. The operation that computes a rate-0
+node is not followed by an f. Its sum stage adds max(0, −α) over the node's
+LLRs, chunk by chunk, into a 12-bit saturating sum per path, and the list adds
+that sum to each path's metric. When the last node of the code is rate-0 (a
+shortened tail), the walk waits for the sum to reach the metrics before it
+ends the decode.
+
+Path list
+~~~~~~~~~
+
+The list keeps per path a 12-bit saturating metric, the 140 payload bits and
+a 24-bit CRC syndrome. A frozen leaf, or any leaf at L = 1, is answered in the
+cycle after the leaf. At an information leaf with L > 1, the list registers
+the 16 candidate metrics, ranks them in the next cycle with the shared rank
+network (``bpb_list_sort``, ties to the lower candidate index) and moves the
+survivors into place, so the leaf is answered two cycles after it arrives.
+
+The list counts the information leaves it has answered. From that count it
+looks up the payload position Π(k) of the next information bit in the
+descriptor, and from the position the CRC column of x\ :sup:`K−1−Π(k)` and a
+one-hot payload bit (empty when Π(k) ≥ A), one register stage each. The next
+information leaf cannot arrive sooner than three cycles after an answer, so
+the lookup is always ready. A path that decides 1 ORs the one-hot bit into its
+payload and XORs the column into its syndrome, and a new path takes its
+parent's payload and syndrome with its own bit applied. Every syndrome starts
+at the remainder of the 24 leading ones for the job's K.
+
+At the end of the decode the rank network orders the paths by (metric, path
+index). One cycle later each path has its RNTI test registered (syndrome bits
+23:16 zero and bits 15:0 equal to an RNTI of the job's mask, lowest RNTI
+index first), and the next cycle picks the passing path that no passing path
+ranks ahead of. The list holds that result until the core takes it. A result
+without a detection has its metric, RNTI index and payload at zero.
+
+Timing
+~~~~~~
+
+A frozen leaf costs four cycles from its issue to the next issue and an
+information leaf five at L > 1. With the operation cycles this gives, from
+``ld_done`` of an idle core to ``res_valid``, at A = 140 (K = 164, N = 512,
+L = 8):
+
+=========================  ======
+Case                       Cycles
+=========================  ======
+AL 4 (puncturing)          1,254
+AL 8 (repetition)          1,282
+AL 16 (repetition)         1,282
+=========================  ======
+
+The next decode starts one cycle after the result register is loaded.
+
+Cancel
+~~~~~~
+
+``cancel_valid`` with the job's occasion slot in ``cancel_occ`` cancels a
+loaded or running job. A running walk stops issuing at once and ends when its
+pipeline is empty and the leaf in flight has its answer, a few cycles later. A
+cancelled loaded half is never started. Results stay in load order, so a
+cancelled job is answered once the jobs loaded before it have their results.
+A cancelled result has only the CANCELLED bit set.
+
+
+Input and front end
+-------------------
+
+bpd_ingest
+~~~~~~~~~~
+
+bpd_ingest takes the soft-bit stream into one of the two CCE buffers and
+frames it into occasions. We raise ``s_axis_tready`` before a first beat only
+while bpd_regs offers a slot (``occ_slot_avail``) and one buffer is free, and
+keep it high for the rest of the occasion, so the upstream never waits inside
+an occasion. A first beat takes the lowest free buffer. ``occ_accept`` and
+``occ_start`` are raised in the cycle of the first beat, so bpd_regs takes its
+snapshot at the same edge, and the slot is the ``occ_free_slot`` of that
+cycle.
+
+Every beat is clamped (−32 becomes −31) and registered, and is written one
+cycle later at its beat number into the occasion's buffer. ``occ_end`` with
+its slot, reason and abort flag is raised in the cycle after the ``tlast``
+beat, which is the cycle of the last write. A reader may therefore start on
+the buffer in the cycle after ``occ_end``. ``rd_data`` is valid two cycles
+after ``rd_en`` and then holds until the next read returns.
+
+=====================  ==============================================
+Event                  Cycle
+=====================  ==============================================
+first beat taken       t (``occ_accept``, ``occ_start``)
+beat b taken           t\ :sub:`b`, written in t\ :sub:`b` + 1
+``tlast`` beat taken   t\ :sub:`L`
+``occ_end``            t\ :sub:`L` + 1, with the last write
+first read             t\ :sub:`L` + 2 or later
+read data              two cycles after ``rd_en``
+=====================  ==============================================
+
+The checks collect a flag per reason while the occasion streams and report
+the lowest code at ``tlast``. DISABLED and SLOTNUM are taken from the first
+beat, with the context's enable and N\ :sub:`CCE` read from bpd_regs in that
+cycle. TUSER compares every later beat with the first. EARLY and LATE compare
+the beat number with 9·N\ :sub:`CCE` − 1. The beat count stops at 2,047, so a
+long malformed occasion never wraps back into an EARLY verdict. Beats past
+9·N\ :sub:`CCE` − 1 are not written.
+
+An abort of the streaming occasion's context, from the cycle of its first
+beat to the cycle of its ``tlast`` beat, marks the occasion aborted. Its
+remaining beats are taken but neither checked nor written, and ``occ_end``
+reports ``occ_end_aborted`` with reason 0, even where a malformed flag was set
+before the abort. An abort that finds no streaming occasion is left to bpd_seq
+and bpd_post.
+
+A buffer is owned from its first beat to ``buf_release`` and is written only
+between its first beat and its ``occ_end``. bpd_seq must read it only after
+``occ_end`` and release it only after its last read, which the bound checker
+asserts. Reset clears the framing and both buffer states and ends the
+streaming occasion without an ``occ_end``.
+
+Each buffer is a ``bpd_ram_1p``, a 2,048 × 72 wrapper of one 2048 × 64 macro
+(bits 63:0) and two 1024 × 8 macros (bits 71:64) that the top address bit
+selects. Like the PBCH wrapper, it registers the macro output and never
+enables a macro in reset.
+
+bpd_rrc
+~~~~~~~
+
+bpd_rrc turns a candidate into the N channel LLRs of its job. On
+``fe_start`` it latches the buffer, first CCE f, AL, E, code length and mode
+of ``fe_jd`` and loads its ``bpb_gold`` with the job's c\ :sub:`init` at
+c(0). The job then runs through four steps.
+
+1. Read. Beats 9f to 9(f + AL) − 1 are read two in every three cycles. A pair
+   of beats holds 24 soft bits, which we pass on as three groups of eight:
+   beat 2p lanes 0 to 7, beat 2p lanes 8 to 11 with beat 2p + 1 lanes 0 to 3,
+   and beat 2p + 1 lanes 4 to 11. So ⌈E/8⌉ groups leave in as many cycles,
+   216 at AL 16. At AL 1 the last pair has a single beat, and the beat after
+   the candidate is not read.
+2. Descramble. Group g is negated lane by lane with chips c(8g) to
+   c(8g + 7), and the generator steps once per group.
+3. Rate recovery. Each group is written as two quads of four LLRs into a
+   flip-flop position buffer of 512 LLRs indexed by n. Soft bit i goes to
+   n = i under shortening, n = i + N − E under puncturing, and n = i mod N
+   under repetition, where passes after the first add to the stored value and
+   saturate to ±127. N − E is 20, 40 or 80, a multiple of four, so the quads
+   stay aligned.
+4. Read-out. Word w of the channel buffer takes two quads through the inverse
+   of the sub-block pattern P, one per cycle for N/8 cycles. A quad below
+   N − E under puncturing reads as 0, and a quad at or above E under
+   shortening reads as +127, so these positions are never written.
+
+For example, an AL 1 job at A = 24 (K = 48) shortens: 108 soft bits fill
+quads 0 to 26, quads 27 to 31 read as +127, and word 3 of the output holds
+codeword bits 24 to 31, that is the source quads P⁻¹(6) = 6 and P⁻¹(7) = 7.
+
+``rr_done`` is raised one cycle after the last channel word. Measured from
+the ``fe_start`` cycle to the ``rr_done`` cycle:
+
+====  =====  =======
+AL    N      Cycles
+====  =====  =======
+1     128    35
+2     256    64
+4     512    123
+8     512    177
+16    512    285
+====  =====  =======
+
+The position buffer is 4,096 flip-flops. Its two 128-to-1 quad multiplexers
+for the read-out and two for the repetition sum are the bulk of the logic. We
+keep the read-out apart from the write phase because a repetition pass can
+still change any position until the last group is in.
+
+Frozen descriptor
+-----------------
+
+bpd_frozen turns the code fields of a job descriptor (N, K, E and the
+rate-matching mode) into the frozen descriptor that the core reads during the
+decode. It runs two walks side by side and writes the whole descriptor in one
+cycle at the end.
+
+================  ===  =======  ===================================================
+Signal            Dir  Width    Meaning
+================  ===  =======  ===================================================
+fe_start          in   1        pulse, start a job, taken only while fz_busy is low
+fe_jd             in   JD_W     the job's descriptor, held until fz_done
+fz_busy           out  1        from the cycle after fe_start to fz_done
+fd_wr_en          out  1        pulse, fd_wr_data holds the descriptor
+fd_wr_data        out  FD_W     frozen descriptor (``BPD_FD_*``)
+fz_done           out  1        pulse, in the cycle after fd_wr_en
+================  ===  =======  ===================================================
+
+The first walk goes through the reliability sequence of the job's N, most
+reliable position first, eight entries a cycle. For each entry we look up the
+position and its sub-block index J⁻¹ (from ``BPD_SUBBLOCK_INV``) and decide
+whether the rate matching has pre-frozen it. Puncturing pre-freezes a position
+whose J⁻¹ is below N − E or which is itself below 3N/4 − ⌊E/2⌋, and
+shortening one whose J⁻¹ is E or more. A second pipeline stage takes the
+eligible entries in order while fewer than K are taken. Pre-frozen entries are
+passed over and do not count, so the walk always ends with exactly K
+information positions. The taken flags are stored by rank, one group of eight
+per cycle, and are put into position order by fixed wiring for each N. The
+rate-0 flags then follow from the information flags by an AND tree.
+
+The second walk goes through the 164-entry input interleaver pattern, four
+entries a cycle. It keeps the entries of 164 − K and above, subtracts 164 − K,
+and packs the kept values into the next free POS slots. For K = 36, for
+example, the first kept entries are 129, 132, 134 and 138, so Π(0) to Π(3)
+are 1, 4, 6 and 10. The payload positions depend on K only, not on the
+information set.
+
+Both walks take a fixed number of cycles per N, and fz_done comes 44 cycles
+after fe_start for N = 128 and 256 (the interleaver walk is the longer one)
+and 67 cycles after it for N = 512.
+
+A few descriptor bits are not named by the interface. INFO is zero at and
+above N. A rate-0 flag is set for every node whose leaves are all frozen, so
+it is also set for a node that lies wholly at or above N, and the core never
+looks at those. POS slots from K up are zero. We clear
+them at fe_start so that the descriptor is the same for the same job whatever
+ran before.
+
+We implement only the 3N/4 branch of the puncturing rule, because E is at
+least 3N/4 for every PDCCH job with E < N. The checker asserts it on every
+fe_start.
+
+
+Search
+------
+
+bpd_search turns an occasion into the job table of its CCE buffer. It works
+on one occasion at a time and reads everything from the slot's snapshot, so it
+keeps no copy of the configuration. The snapshot is written at the occ_start
+edge, and we read it from the second cycle after occ_start on.
+
+An expansion has three phases. First we compute Y of the UE-specific hashing,
+n\ :sub:`s` + 1 steps of Y · A\ :sub:`p` mod 65537 from the UE RNTI. A step
+is a 17 × 16 multiplication and a fold of the 32-bit product, which uses
+2\ :sup:`16` ≡ −1 modulo 65537 (the low half minus the high half, plus 65537
+when the difference is negative). Both together miss the 16.3 ns cycle by
+about 0.9 ns in synthesis, so the product is registered and the fold runs in
+the next cycle. To keep one step a cycle, every two cycles we multiply by
+the square of A\ :sub:`p` mod 65537 (63455, 26156 or 36392 for a CORESET
+index mod 3 of 0, 1 or 2), and an odd step count ends with one step by A\
+:sub:`p`. Slot
+159 thus needs 80 double steps in 160 cycles. Second, we reduce Y by
+floor(N\ :sub:`CCE` / L) for all five ALs at once, with five bit-serial
+remainders that take 17 cycles. Both phases are skipped when no enabled set is
+UE-specific. Third, the pairs of the occasion run through a four-stage
+pipeline at one a cycle.
+
+The pair walk visits ten groups, AL 16 set 0 first and AL 1 set 1 last, and a
+priority encoder jumps straight to the next group with pairs, so a disabled
+set, an M\ :sub:`L` of 0 or an empty size mask costs no cycle. Within a group
+we step m upward and, within a candidate, the size indices whose mask bit is
+set and whose A\ :sub:`i` is not 0. The walk keeps m·N\ :sub:`CCE` as a
+running sum, so no multiplier is needed there.
+
+==========  ================================================================
+Stage       Work
+==========  ================================================================
+1           x = m·N\ :sub:`CCE` shifted right by log2 L, quotient bits 7 to
+            4 of x / M\ :sub:`L` by shift and subtract
+2           quotient bits 3 to 0
+3           first CCE from Y mod D plus the quotient, less D where the sum
+            reaches D (D = floor(N\ :sub:`CCE` / L)), shifted left by
+            log2 L, the skip test K > E and the size indices with the
+            same A
+4           compare with the earlier jobs, then skip, merge or append
+==========  ================================================================
+
+The quotient needs only eight bits, because m·N\ :sub:`CCE` / (L·M\ :sub:`L`)
+is below N\ :sub:`CCE` / L. Since Y mod D and the quotient are both below D
+(the quotient can equal D, but then Y mod D is at most D − 1), one conditional
+subtract finishes the modulo. For example, with N\ :sub:`CCE` = 7, L = 4 and
+M\ :sub:`4` = 8, candidate 7 has the quotient floor(49 / 32) = 1 = D.
+
+Stage 4 compares the pair with all 64 entries of the buffer's table in one
+cycle. An entry matches when it is filled and has the same first CCE and AL,
+its size index holds the same A, and its set is the pair's set or the two sets
+have the same scrambling key. The key is the low 15 bits of n\ :sub:`RNTI`,
+because c\ :sub:`init` keeps only those, so a UE RNTI of 0x8000 makes a
+scrambled and an unscrambled set merge. At most one entry can match, because a
+second equal pair would already have merged. A merge ORs the pair's RNTI mask
+(the set mask AND RNTI_EN) into that entry. Because the compare and the write
+sit in one stage, a pair sees the entry of the pair just before it, which
+matters for N\ :sub:`CCE` = 1 with M\ :sub:`1` = 8, where every candidate
+starts at CCE 0.
+
+An entry holds the first CCE, AL, set, m, size index and RNTI mask (21 bits),
+and the two tables take 2 × 64 entries of flip-flops. A filled bit per entry is
+reset, while the entries themselves are not. The descriptor is formed at the
+read from the entry and the snapshot of the buffer's slot: A from the size
+index, K = A + 24, E = 108·AL, N, the mode, c\ :sub:`init` from the set's
+scrambling flag and n\ :sub:`ID`, the list size, the RNTIs and the context.
+BPD_JD_LAST is set on the entry below the job count. The read is
+combinational, so bpd_seq should register job_rd_jd.
+
+Queue and cancel
+~~~~~~~~~~~~~~~~
+
+Each buffer has a waiting flag, and the engine takes a waiting buffer when it
+is idle, the older one first when both wait. A start for the other buffer
+therefore queues behind the running expansion. exp_cancel clears a waiting
+flag or stops the running expansion and flushes the pipeline. A cancel in the
+cycle of exp_done still withdraws it, so exp_done is gated combinationally by
+exp_cancel. An occ_start on a buffer whose expansion has not ended acts as a
+cancel followed by a new start. The checker allows this only together with
+exp_cancel.
+
+The job, skipped and merged counts of a buffer are cleared by its occ_start
+and then held after exp_done or a cancel, so bpd_seq can take the live counts
+for an ABORTED record at any time before the buffer starts again. exp_jobs,
+exp_skipped and exp_merged are valid in the exp_done cycle.
+
+Timing
+~~~~~~
+
+An expansion takes n\ :sub:`s` + 1 cycles for Y (rounded up to even), 17
+for the remainders and one per pair, plus 7 cycles of start and pipeline. In the unit test the
+largest occasion (n\ :sub:`s` = 159, 128 pairs, 64 of them skipped) takes 312
+cycles from occ_start to exp_done.
+
+
+Registers
+---------
+
+bpd_regs is the APB4 slave of the decoder and the keeper of everything that
+firmware configures or reads back. It holds the eight contexts, the four
+occasion slots with their configuration snapshots, the counters and the
+interrupt. Each context lives in its own ``bpd_regs_ctx``, which holds the
+shadow and active copies, the commit check, the generation and the commit
+status. The top level decodes the address, owns the slots and keeps the
+counters and IRQ_STATUS.
+
+APB access
+~~~~~~~~~~
+
+We answer every access in its access phase with no wait state, so ``pready``
+is simply ``rst_n``. Writes act at the end of the access phase, and read data
+is a combinational mux of the current state selected by ``paddr``, so a read
+returns the state of its access phase. ``prdata`` is zero outside a read
+access phase and on an error. The path from ``paddr`` to ``prdata`` and
+``pslverr`` is combinational, which is what lets a counter read in the access
+phase include the increment of the setup cycle. The address decode sorts each
+word into one of four kinds:
+
+=====  ==============================================  =========================
+Kind   Registers                                       Write
+=====  ==============================================  =========================
+RO     ID, VERSION, BUSY, counters, STATUS, ACTIVE     ``pslverr``, no change
+RW     IRQ_STATUS, IRQ_ENABLE, COMMIT_ERR, shadow      per byte of ``pstrb``
+WO     CNT_CTRL, CMD                                   acts when ``pstrb[0]`` set
+none   every other word, including 0x01C               ``pslverr``, reads 0
+=====  ==============================================  =========================
+
+The W1C registers and the WO registers keep all their bits in byte 0, so a
+write without ``pstrb[0]`` does nothing to them. The shadow registers keep
+only their listed bits, and the unlisted bits read as zero.
+
+Contexts and the commit check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A context stores its ten shadow words and ten active words as 32-bit
+registers with the unlisted bits tied to zero, which synthesis removes. A
+passing COMMIT copies all ten words and adds one to the 4-bit generation in
+the cycle of the CMD write. The snapshot that a first beat takes is formed
+from the active registers, so a first beat in the cycle of a COMMIT sees the
+old copy and generation without any extra logic.
+
+The check that a COMMIT uses is a register, ``check_reg``, loaded every cycle
+with the lowest failing reason of the shadow copy. The job count inside it is
+formed per set and AL as M\ :sub:`L` times the number of sizes that are
+non-zero, in the set's size mask and have A + 24 ≤ 108·AL, and the ten
+products go through a three-level adder tree. This costs one cycle of
+latency, which APB hides. The shadow copy only changes in the access phase
+of a write, and APB always puts a setup cycle between two access phases. So a
+shadow write ends at cycle T at the latest, ``check_reg`` takes its result at
+the end of T + 1, and the earliest COMMIT is in T + 2. The reset
+configuration passes the check, so ``check_reg`` resets to NONE and is right
+for a COMMIT in the first cycle after reset. The checker asserts that no two
+access phases come back to back.
+
+A refused commit sets STATUS bit 4 and the reason, its bit in COMMIT_ERR and
+IRQ bit 1, and changes nothing else. COMMIT_ERR is write-one-to-clear, and as
+for IRQ_STATUS a set in the cycle of a clear wins.
+
+Abort
+~~~~~
+
+``abort_valid`` and ``abort_ctx`` are driven combinationally in the access
+phase of a CMD write with bit 1 set, so the pulse covers every occasion
+accepted up to and including that cycle. A COMMIT in the same write only
+reaches occasions that start later. This gives the order "abort, then
+commit" without any sequencing, and it means a first beat in the cycle of the
+write is both aborted and on the old configuration. A refused COMMIT in the
+same write still aborts.
+
+Occasion slots
+~~~~~~~~~~~~~~
+
+``occ_slot_avail`` is high when any slot is free, and ``occ_free_slot`` names
+the lowest free one. On ``occ_accept`` that slot becomes owned and stores the
+snapshot of the context's active copy together with the context, tag and slot
+number of the first beat (``BPD_OS_*``). ``occ_release`` frees slots by mask,
+and a release and an accept in the same cycle both take effect, the accept
+going to the lowest slot that was free before the release. The snapshot
+registers have no reset because they are only read while the slot is owned.
+STATUS bit 12 of a context is set while any owned slot holds that context,
+and BUSY shows the owned slots in bits 3:0 and ``core_busy`` in bits 9:8.
+
+Counters and interrupt
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ten counters are 32 bits and wrap. Each cycle a counter adds its
+increment, which is 1 for a count and the record field for a sum:
+
+============  ==========================================================
+Counter       Increment
+============  ==========================================================
+CNT_OCC       ``occ_accept``
+CNT_COMPLETE  ``ev_occ_rec`` with status COMPLETE
+CNT_ABORTED   ``ev_occ_rec`` with status ABORTED
+CNT_MALFORM   ``ev_occ_rec`` with status MALFORMED
+CNT_DECODES   decoded field of ``ev_occ_counts`` on ``ev_occ_rec``
+CNT_DETECT    ``ev_det_rec``
+CNT_SKIPPED   skipped field on ``ev_occ_rec``
+CNT_MERGED    merged field on ``ev_occ_rec``
+CNT_DUPLIC    duplicates field on ``ev_occ_rec``
+CNT_OVERFLOW  overflow field on ``ev_occ_rec``
+============  ==========================================================
+
+A CNT_CTRL clear loads the increment of its cycle instead of zero, so an
+event that meets the clear is counted once. ``ev_occ_counts`` carries record
+bits 107:64 (decoded to overflow), and we place it back at those bits so that
+the fields are picked with the record's own ``BPD_OCC_*`` positions.
+
+IRQ_STATUS is set by ``ev_occ_rec`` (RECORD), a refused commit (COMMIT_ERR),
+a MALFORMED record, ``ev_abort_done`` and a record with a non-zero overflow
+field. ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, formed from the two
+registers and gated with ``rst_n``.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low, ``pready``, ``irq`` and ``occ_slot_avail`` are low and
+no access completes. An access whose access phase is held through the reset
+completes in the first cycle after it, on the reset state, and a first beat
+can be accepted in that cycle too.
+
+
+Sequencer
+---------
+
+bpd_seq keeps one small record per occasion slot: whether the slot is live,
+whether its ``tlast`` has passed, whether its expansion has ended, whether it
+is malformed or aborted, which CCE buffer it holds, its job count, the jobs
+issued so far and the jobs still out in the front end, the cores or bpd_post.
+A 4 × 4 age matrix, written at each ``occ_start``, gives the acceptance order,
+so we can take the oldest slot of any subset in one cycle without a FIFO that
+would have to drop aborted entries from its middle.
+
+The slot that feeds the front end is the oldest live slot that still has jobs
+to issue. It issues only once its expansion has ended, its ``tlast`` has
+passed and its outcome has gone to bpd_post, so a merge can no longer change a
+table entry and bpd_post knows the job count before the first result. The job
+table is read combinationally (``job_rd_buf``, ``job_rd_idx``) and the
+descriptor is registered into ``fe_jd`` with ``fe_start``. We write the slot
+and the job number into the descriptor ourselves, because bpd_post retires on
+them. One job is in the front end at a time, and ``ld_done`` goes to
+``fe_core`` in the cycle after both ``fz_done`` and ``rr_done`` have been seen.
+
+The core is chosen when the job starts: an idle core with ``core_ld_ready``
+first, then a busy core with ``core_ld_ready``, core 0 on a tie. A core's
+``core_ld_ready`` and ``core_idle`` may come from flops, so we start no job in
+the two cycles after an ``ld_done``. This costs two cycles per job of several
+hundred.
+
+A slot reports its outcome (``post_info_*``) once, when it has passed
+``tlast`` and is either malformed or expanded. A malformed occasion reports
+its reason and zero counts. An aborted occasion reports nothing, because
+bpd_post builds its ABORTED record from the live counts. The live skipped and
+merged counts of a slot follow the search's counts of its buffer until the
+expansion ends (then they hold the final counts) or the occasion is aborted
+(then they freeze).
+
+========================  ===================================================
+Release                   Condition
+========================  ===================================================
+Buffer, jobs              past ``tlast``, expanded, every job issued, and the
+                          front end has seen ``rr_done`` of the last one
+Buffer, no job            past ``tlast`` and expanded with a job count of 0
+Buffer, malformed         past ``tlast`` (the expansion is cancelled at
+                          ``tlast`` if it has not ended)
+Buffer, aborted           past ``tlast`` and no front-end job of the slot
+                          still reading
+Slot                      record sent, past ``tlast``, buffer released, and
+                          no job of the slot outstanding
+========================  ===================================================
+
+Both releases are registered pulses, one cycle after their condition holds.
+
+An abort is taken one cycle after ``abort_valid``, so that an occasion whose
+first beat came with the CMD write already owns its slot and snapshot. It
+hits every live slot of the context whose record has not been sent. For each
+hit we stop issuing, send ``exp_cancel`` for a buffer whose expansion has not
+ended, and send ``cancel_valid`` with the slots in ``cancel_occ`` one cycle
+later. A job in the front end of an aborted slot runs to ``fz_done`` and
+``rr_done`` (so its buffer read ends cleanly), is not loaded, and is counted
+done by bpd_seq itself. Jobs already in a core come back CANCELLED through
+bpd_post, which reports them with ``job_done``.
+
+Retire and records
+------------------
+
+Each core's results go into a two-entry buffer of their own, so a core whose
+job ends ahead of the older job on the other core can hand over its result
+and go on. An entry keeps the result, descriptor bits 33:0 and the RNTI value
+that the result's RNTI index selects. Results that are CANCELLED or belong to
+an aborted occasion are dropped from the buffer heads at any time, one per
+cycle, each with ``job_done``.
+
+The occasion list is a set of listed slots with its own age matrix. A slot is
+listed from ``post_occ_push`` until its occasion record is loaded. The oldest
+listed slot retires. When its outcome is known it either loads a MALFORMED
+record, loads a COMPLETE record (when every job has retired, which is at once
+for a jobless occasion), or takes the buffer head that carries its next job
+number. A retired result counts as decoded. A detection is compared with the
+occasion's reported detections (A, RNTI value and the payload masked to A
+bits) in one cycle against 16 registers. A match counts as a duplicate. A new
+detection is reported and remembered while fewer than 16 have been reported,
+and is counted as overflow after that. Only the retiring occasion needs the
+memory, so there is one for the whole unit, and its valid entries are those
+below the occasion's detection count.
+
+A record is built whole in one cycle and passed to the record queue one beat
+a cycle. The queue (``bpd_post_recq``) holds 16 beats with tlast and a few
+side bits (occasion record, slot, status, last of an abort), and the events
+``rec_sent``, ``ev_occ_rec``, ``ev_det_rec`` and ``ev_abort_done`` are decoded
+from the beat that leaves and registered, so they come one cycle after it and
+``m_axis_tready`` reaches no counter adder in bpd_regs. ``ev_occ_counts`` is
+bits 43:0 of that beat.
+
+An abort is taken one cycle after ``abort_valid`` and marks every listed slot
+of the context, including one pushed in that cycle, as aborted and pending.
+An occasion whose record loads in that cycle keeps its record. Pending
+ABORTED records are loaded oldest first and ahead of anything from the retire
+side, so they pass every record that is not yet in the queue. An ABORTED
+record carries the decoded, detection, duplicate and overflow counts retired
+so far and the live skipped and merged counts from bpd_seq. The record that
+leaves a context with no pending ABORTED record carries the abort's last flag,
+and an abort that finds nothing pulses ``ev_abort_done`` three cycles after the
+write.
+
+With ``m_axis_tready`` high, the worst case is a full queue (16 beats), a
+detection record being loaded (4 beats) and four ABORTED records (2 beats and
+one load cycle each), about 35 cycles. The unit test measures 25 cycles for
+two aborts of two contexts over a full queue, within the specification's 96.

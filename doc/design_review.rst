@@ -145,3 +145,72 @@ Second review
      - The slot's valid bit falls before the first word and rises after the
        last. An abort invalidates slot (tag mod 4) of every job it ends.
      - top-level test ``abort_beat``
+
+PDCCH decoder plan review
+-------------------------
+
+The plan of the PDCCH decoder was reviewed in the same way before its RTL was
+written. The rows below are the cases that broke it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Latency was stated for back-to-back occasions. The second CCE buffer
+       lets occasion k + 1 in while about 30,000 cycles of occasion k remain,
+       so its record leaves some 60,000 cycles after its last beat. At 1,706
+       cycles per decode even an occasion that meets an idle block misses,
+       and sending job 2 to core 0's spare half while core 1 stood idle made
+       it worse.
+     - high
+     - Latency is stated for one occasion of 36 decodes every 30,720 cycles,
+       which bounds a core to 1,600 cycles per N = 512, K = 164, L = 8
+       decode. The front end serves an idle core before a busy core's spare
+       half.
+     - top-level test ``latency``, unit test ``bpd_core`` (fails above 1,600
+       cycles), core choice in unit test ``bpd_seq``
+   * - P2
+     - The core estimate of about 1,300 cycles at K = 164 was said to leave
+       out read-after-write and sort cycles, for 1,964 or more.
+     - high, partly rejected
+     - The PBCH core has no read-after-write stall and answers a fork in two
+       cycles, and the same count on the TS 38.212 frozen sets gives about
+       1,300 cycles. The core must be made faster if it misses 1,600, never
+       the target lower.
+     - unit test ``bpd_core`` (cycles at A = 140 for AL 4, 8 and 16) and
+       top-level test ``throughput``
+   * - P3
+     - An occasion with no job, a malformed occasion or an aborted one never
+       has a last job read, so it holds its CCE buffer, and two of them stop
+       the input for every context. An occasion aborted while streaming got
+       ABORTED at once and MALFORMED at its early tlast.
+     - high
+     - A buffer is released when no read of it can remain. A jobless
+       occasion gets its COMPLETE record in retire order. The remaining beats
+       of an aborted streaming occasion are consumed unchecked, and its slot
+       is freed after both its tlast and its record.
+     - top-level tests ``jobless``, ``malformed`` and ``abort_stream``,
+       unit test ``bpd_seq``
+   * - P4
+     - Two sets over the same CCEs with the same scrambling and size ran 21
+       jobs where TS 38.213 counts 14 candidates, and N_CCE = 1 with M_1 = 8
+       decoded CCE 0 eight times.
+     - medium
+     - bpd_search merges a pair equal in first CCE, AL, c_init and size to an
+       earlier job, ORs its RNTI mask into that job, and counts the merge.
+     - top-level test ``sets``, unit test ``bpd_search``
+   * - P5
+     - Jobs ran set by set, so an AL 16 DCI of set 1 was found first by set
+       0's AL 8 candidate. After 16 reported detections, a 17th and its AL 8
+       copy were overflow by one reading and a duplicate by another.
+     - medium
+     - Jobs run AL 16 first across both sets, then set, m and size. A
+       duplicate matches a reported detection only, and an overflow
+       detection is not remembered, so its copy is overflow too.
+     - top-level test ``dup``, unit test ``bpd_post``
