@@ -169,9 +169,30 @@ def draw(args):
     print(f"drew {len(picked)} mutants into {os.path.relpath(TABLE, ROOT)}")
 
 
+def prove_equivalent(row, work, target, timeout):
+    """Proves a mutated module equal to the original with eqy."""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    config = os.path.join(work, "equiv.eqy")
+    with open(config, "w") as handle:
+        for side, path in (("gold", os.path.join(ROOT, row["file"])), ("gate", target)):
+            handle.write(f"[{side}]\nread_verilog -I{os.path.join(ROOT, 'rtl')} {path}\n"
+                         f"prep -top {module}\n\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 20\n")
+    try:
+        proof = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
+                               cwd=work, capture_output=True, text=True, timeout=timeout)
+        proved = proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout
+    except (subprocess.TimeoutExpired, FileNotFoundError):
+        proved = False
+    return "equivalent (eqy)" if proved else "not proved"
+
+
 def run_one(row, seed, timeout):
     """Applies one mutant to a copy of rtl/ and dv/ and runs its unit test."""
     unit = row["test"].replace("unit_", "")
+    # A waived row keeps its written reason and is not run
+    if row["result"].startswith("waived"):
+        return row["result"]
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv"):
@@ -192,6 +213,11 @@ def run_one(row, seed, timeout):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+    # A survivor shown equivalent is proved again on every run
+    if row["result"].startswith("equivalent") or row["result"] == "not proved":
+        result = prove_equivalent(row, work, target, timeout)
+        shutil.rmtree(work, ignore_errors=True)
+        return result
     build = subprocess.run(
         ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
          "-Wno-style", "-O1", "-j", "2", "-f", f"dv/tests/{unit}/files.f",
@@ -232,14 +258,17 @@ def run(args):
             # A row that no longer builds or whose line is gone leaves the table
             if row["result"] in ("no build", "line gone"):
                 continue
-            verdict = "PASS" if row["result"] == "killed" else "FAIL"
+            if row["result"].startswith("waived"):
+                handle.write(f"WAIVED mutant_{row['id']} {row['result']}\n")
+                continue
+            verdict = "PASS" if row["result"] in ("killed", "equivalent (eqy)") else "FAIL"
             handle.write(f"{verdict} mutant_{row['id']} {row['result']}\n")
     summary = {}
     for row in chosen:
         summary[row["result"]] = summary.get(row["result"], 0) + 1
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(summary.items())))
     # A survivor or a wall-clock time-out is not a kill
-    return 1 if any(row["result"] in ("survived", "timeout") for row in chosen) else 0
+    return 1 if any(row["result"] in ("survived", "timeout", "not proved") for row in chosen) else 0
 
 
 def main():
