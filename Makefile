@@ -51,12 +51,54 @@ TOP_TESTS := \
   abort_ports:+test=abort_ports \
   retarget_loss:+test=retarget_loss+jobs=300
 
+# PDCCH decoder: unit tests (dv/tests/<name>/, top tb_<name>) and
+# top-level tests (dv/bpd_tb/, top tb_bpd_top), name then plusargs
+BPD_UNIT_TESTS := bpd_model bpd_frozen bpd_core bpd_ingest bpd_rrc bpd_search bpd_regs bpd_seq bpd_post
+BPD_TOP_TESTS := \
+  smoke:+test=smoke \
+  random:+test=random \
+  modes:+test=modes \
+  boundary:+test=boundary \
+  sizes:+test=sizes \
+  ncce:+test=ncce \
+  coreset:+test=coreset \
+  sets:+test=sets \
+  jobless:+test=jobless \
+  rnti:+test=rnti \
+  dup:+test=dup \
+  extremes:+test=extremes \
+  malformed:+test=malformed \
+  commit:+test=commit \
+  abort:+test=abort \
+  reset:+test=reset \
+  backpressure:+test=backpressure \
+  throughput:+test=throughput \
+  latency:+test=latency \
+  retarget:+test=retarget \
+  live:+test=live \
+  races:+test=races \
+  abort_stream:+test=abort_stream \
+  abort_queue:+test=abort_queue \
+  abort_stall:+test=abort_stall \
+  retarget_stall:+test=retarget_stall \
+  abort_loss:+test=abort_loss \
+  commit_refuse:+test=commit_refuse \
+  generation:+test=generation \
+  bp_patterns:+test=bp_patterns \
+  slots:+test=slots \
+  reset_mid:+test=reset_mid
+
+# Units whose mutants run in CI
+MUTANT_UNITS := scd list ingest rrc mask post seq regs
+BPD_MUTANT_UNITS := bpd_core bpd_frozen bpd_ingest bpd_rrc bpd_search bpd_seq bpd_post bpd_regs
+
 # Tests that fail today, each with its reason in dv/known_issues.txt
 KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')
 
 RESULTS := $(BUILD)/results
 
-.PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary mutants
+.PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary mutants \
+  lint-bpd test-bpd test-bpd-unit test-bpd-top test-bpd-py test-bpd-sim
 
 all: lint test elab
 
@@ -67,12 +109,22 @@ lint:
 	$(SLANG) -f rtl/bpb_top.f -f dv/models/models.f --top bpb_top --quiet
 	@echo "lint: PASS bpb_top"
 
+lint-bpd:
+	$(VERILATOR) --lint-only -Wall -f rtl/bpd_top.f -f dv/models/models.f --top-module bpd_top
+	$(SLANG) -f rtl/bpd_top.f -f dv/models/models.f --top bpd_top --quiet
+	@echo "lint: PASS bpd_top"
+
 # Verilator builds, one per testbench
 $(BUILD)/vl/%/Vtb: FORCE
 	@mkdir -p $(BUILD)/vl/$*
 	@$(VERILATOR) $(VL_FLAGS) -f $(if $(filter top,$*),dv/tb/files.f,dv/tests/$*/files.f) \
 	  --top-module $(if $(filter top,$*),tb_top,tb_$*) -Mdir $(BUILD)/vl/$* -o Vtb \
 	  > $(BUILD)/vl/$*/build.log 2>&1 || { tail -n 30 $(BUILD)/vl/$*/build.log; exit 1; }
+
+$(BUILD)/vl/bpd_top/Vtb: FORCE
+	@mkdir -p $(BUILD)/vl/bpd_top
+	@$(VERILATOR) $(VL_FLAGS) -f dv/bpd_tb/files.f --top-module tb_bpd_top -Mdir $(BUILD)/vl/bpd_top -o Vtb \
+	  > $(BUILD)/vl/bpd_top/build.log 2>&1 || { tail -n 30 $(BUILD)/vl/bpd_top/build.log; exit 1; }
 
 FORCE:
 
@@ -104,6 +156,24 @@ endef
 test-top: $(BUILD)/vl/top/Vtb
 	$(foreach t,$(TOP_TESTS),$(call run_top,$(t)))
 
+# PDCCH decoder tests
+define run_bpd_top
+$(call run_test,bpd_top_$(firstword $(subst :, ,$(1))),$(BUILD)/vl/bpd_top/Vtb,$(word 2,$(subst :, ,$(1))))
+
+endef
+
+test-bpd-unit: $(addprefix unit-,$(BPD_UNIT_TESTS))
+
+test-bpd-top: $(if $(strip $(BPD_TOP_TESTS)),$(BUILD)/vl/bpd_top/Vtb)
+	$(foreach t,$(BPD_TOP_TESTS),$(call run_bpd_top,$(t)))
+
+test-bpd: test-bpd-unit test-bpd-top
+
+# PDCCH decoder retargeting loss over 1,000 occasions per run, outside CI
+.PHONY: bpd-retarget-full
+bpd-retarget-full: $(BUILD)/vl/bpd_top/Vtb
+	$(call run_test,bpd_top_retarget_full,$(BUILD)/vl/bpd_top/Vtb,+test=retarget+long)
+
 # Retargeting over the requirements' 10,000 jobs, outside CI
 .PHONY: retarget-full
 retarget-full: $(BUILD)/vl/top/Vtb
@@ -121,6 +191,26 @@ test-sim:
 	  echo "PASS sim_top_smoke" | tee $(RESULTS)/sim_top_smoke.result; \
 	else echo "FAIL sim_top_smoke" | tee $(RESULTS)/sim_top_smoke.result; fi
 
+# PDCCH decoder unit tests and a top-level test again in the team simulator
+test-bpd-sim: SIM_RANDOM_START_MODULES = bpd_top
+test-bpd-sim:
+	@mkdir -p $(RESULTS)
+	@for t in $(BPD_UNIT_TESTS); do \
+	  if ( $(call SIM_RUN,dv/tests/$$t/files.f,tb_$$t,$(SEED),$(BUILD)/sim/$$t,+seed=$(SEED)) ); then \
+	    echo "PASS sim_$$t" | tee $(RESULTS)/sim_$$t.result; \
+	  else echo "FAIL sim_$$t" | tee $(RESULTS)/sim_$$t.result; fi; \
+	done
+	@if ( $(call SIM_RUN,dv/bpd_tb/files.f,tb_bpd_top,$(SEED),$(BUILD)/sim/bpd_top,+seed=$(SEED) +test=smoke) ); then \
+	  echo "PASS sim_bpd_top_smoke" | tee $(RESULTS)/sim_bpd_top_smoke.result; \
+	else echo "FAIL sim_bpd_top_smoke" | tee $(RESULTS)/sim_bpd_top_smoke.result; fi
+
+# Python self test of the DCI transmit chain
+test-bpd-py:
+	@mkdir -p $(RESULTS)
+	@if python3 dv/scripts/test_pdcch_tx.py > $(RESULTS)/py_pdcch_tx.log 2>&1; then \
+	  echo "PASS py_pdcch_tx" | tee $(RESULTS)/py_pdcch_tx.result; \
+	else tail -n 20 $(RESULTS)/py_pdcch_tx.log; echo "FAIL py_pdcch_tx" | tee $(RESULTS)/py_pdcch_tx.result; fi
+
 # Python self test of the transmit chain and case files
 test-py:
 	@mkdir -p $(RESULTS)
@@ -131,13 +221,14 @@ test-py:
 # Deliberate one-line RTL faults of dv/mutants/table.tsv, each against its unit test
 mutants:
 	@mkdir -p $(RESULTS)
-	-@python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 ))
+	-@python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) \
+	  --units $(MUTANT_UNITS) $(BPD_MUTANT_UNITS)
 	@if [ -s $(BUILD)/mutants/results.txt ]; then cp $(BUILD)/mutants/results.txt $(RESULTS)/mutants.result; \
 	else echo "FAIL mutants no results" > $(RESULTS)/mutants.result; fi
 
 test:
 	@rm -rf $(RESULTS)
-	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim
+	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim test-bpd-py test-bpd test-bpd-sim
 	@$(MAKE) --no-print-directory summary
 
 # A make target as one CI check: $(call check,<name>,<target>)
@@ -151,7 +242,8 @@ endef
 # CI runs every check once, side by side. The unit and top-level tests run
 # once each, from the coverage build with assertions on, so every run counts
 # both as a test and toward coverage.
-CI_CHECKS := ci-lint ci-elab ci-formal ci-py ci-sim ci-coverage ci-mutants
+CI_CHECKS := ci-lint ci-elab ci-formal ci-py ci-sim ci-coverage ci-mutants \
+  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-test ci-bpd-sim
 .PHONY: $(CI_CHECKS)
 
 ci:
@@ -183,10 +275,23 @@ ci-coverage:
 
 ci-mutants: mutants
 
+ci-bpd-lint:
+	$(call check,lint_bpd,lint-bpd)
+
+ci-bpd-elab:
+	$(call check,elab_bpd,elab-bpd)
+
+ci-bpd-py: test-bpd-py
+
+ci-bpd-test: test-bpd
+
+ci-bpd-sim: test-bpd-sim
+
 summary:
 	@cat $(RESULTS)/*.result 2>/dev/null | awk '\
 	  $$1 == "PASS" { pass++ } $$1 == "FAIL" { fail++; print "failed: " $$2 } \
 	  $$1 == "KNOWN" { known++; print "known issue: " $$2 } \
+	  $$1 == "WAIVED" { print "waived: " $$0 } \
 	  END { if (known > 0) printf "%d known issues failed as listed in dv/known_issues.txt\n", known; \
 	        printf "%d passed, %d failed\n", pass, fail; exit (fail > 0) }'
 
@@ -195,4 +300,5 @@ clean:
 
 include dv/coverage.mk
 include dv/bler.mk
+include dv/bpd_rate.mk
 include formal/formal.mk
