@@ -1,0 +1,274 @@
+PDCCH decoder verification
+==========================
+
+The PDCCH decoder is checked against one transaction-level model written from
+the interface specification alone, by verifiers who did not read the RTL.
+Where the model and the RTL disagreed, the specification decided which was
+fixed. Expected values come from the model, the Python transmit chain or the
+testbench's own reading of the specification, never from the design. Every
+unit and top-level test runs in Verilator from a random initial state
+(``+verilator+rand+reset+2``) with the concurrent assertions of the bound
+checkers on.
+
+Transmit chain and decode model
+-------------------------------
+
+``dv/scripts/pdcch_tx.py`` builds DCI candidates the way a gNB does: the
+CRC-24C over 24 ones and the payload with the RNTI on its last 16 bits, the
+input interleaver, N selection, the frozen set with pre-freezing, polar
+encoding, sub-block interleaving, bit selection with repetition, puncturing
+or shortening, and the scrambling of TS 38.211 section 7.3.2.3. It uses
+py3gpp's reliability sequence, input interleaver, CRC and Gold sequence.
+py3gpp's polar encoder and rate matcher cover only N = 512 and repetition, so
+the encoder for any N, the N selection, the pre-frozen sets and the puncturing
+and shortening are written from the TS 38.212 text. ``test_pdcch_tx.py``
+checks the chain (``make test-bpd-py``), and ``gen_bpd_cases.py`` writes the
+frozen sets of every (A, AL) pair and a set of encoded candidates to
+``dv/tests/cases/``.
+
+``dv/model/bpd_model_dec_pkg.sv`` is the bit-exact model of one job: code
+parameters, frozen set, descrambling and rate recovery, the SCL decoder with
+every saturation and tie-break of the specification, the CRC syndrome and the
+RNTI test. It computes its own CRC remainders and Gold sequence, and it also
+holds an encoder in SystemVerilog. Its self test (``bpd_model``) decodes the
+Python candidates, compares the encoder with the Python chain, checks the
+constant tables of the RTL against its own computation, and runs 40 round
+trips.
+
+Unit tests
+----------
+
+================  ==============================================================
+Test              Checks
+================  ==============================================================
+bpd_model         the decode model against the transmit chain
+bpd_frozen        the frozen descriptor of every A from 12 to 140 at every AL
+                  (589 pairs with K ≤ E) against the transmit chain's frozen
+                  sets, in order and shuffled with resets in mid-job
+bpd_core          the decoder core against the model: random N, K, E, L, RNTI
+                  masks and noise, all-zero and full-scale LLRs, an RNTI not in
+                  the mask, a wrong path that passes only under another RNTI,
+                  saturated metrics, both halves back to back, cancels in
+                  mid-decode and of a loaded half, random result backpressure.
+                  It fails above 1,600 cycles per decode at A = 140 and L = 8
+bpd_ingest        framing, every malformed reason alone and combined, N_CCE 1,
+                  16 and 135, aborts, withheld slots, reset, buffer read-back
+bpd_rrc           the channel words of every mode and AL against a reference of
+                  the receive chain, with the Gold sequence from its definition
+bpd_search        random configurations against a reference of the hashing, job
+                  order, skip and merge, with cancels and queued starts
+bpd_regs          every register, pstrb, pslverr, each commit refusal and their
+                  priority, generation wrap, slots, counters, interrupt races,
+                  reset, against a cycle model of the registers
+bpd_seq           ordering, core choice, buffer and slot release in every case,
+                  aborts at every stage, with behavioural neighbours
+bpd_post          records bit for bit, duplicates, more than 16 detections,
+                  jobless and malformed occasions, aborts, long backpressure
+================  ==============================================================
+
+The unit testbenches compute their expected values from the soft-bit input
+rules and the receive chain, with the Gold sequence generated from its
+definition in TS 38.211 section 5.2.1. tb_bpd_ingest runs every reason alone
+and combined at N\ :sub:`CCE` 1, 16 and 135, aborts at the first, a middle
+and the last beat, between beats and of another context, withheld slots,
+both buffers owned, reset in mid-occasion with a beat in the first cycle
+after it, and random occasions with ``tvalid`` gaps. It reads every
+well-formed occasion back in random beat order. tb_bpd_rrc runs every mode
+and AL, the mode boundaries A = 23/24 at AL 1 and 70/71 at AL 2, random
+c\ :sub:`init`, full-scale and zero LLRs, and a reset in mid-job. Its buffer
+model returns random data in every cycle but the one two cycles after a read.
+
+The team simulator runs every unit test and the top-level test ``smoke``
+again (``make test-bpd-sim``).
+
+Top-level testbench
+-------------------
+
+We verify ``bpd_top`` at its ports against a transaction-level model written
+from the interface specification alone. The testbench (``dv/bpd_tb``) drives
+the soft-bit stream and APB4, takes the records with random backpressure, and
+feeds every port sample of every clock edge to a ledger scoreboard. The
+expected values come from the model, never from the design.
+
+Occasion model
+~~~~~~~~~~~~~~
+
+The model (``dv/model/bpd_model_pkg.sv``) holds the eight contexts with their
+shadow and active copies, the commit check with its six reasons, the 4-bit
+generations, STATUS, COMMIT_ERR and the register map with its error rules. It
+is driven by what the ports show, so a commit, shadow write or abort in the
+cycle of a beat takes effect in the order the specification gives (the beat
+first, then the register write). Each accepted occasion gets a snapshot of the
+active copy and generation at its first beat.
+
+At ``tlast`` the model applies the malformed rules (lowest reason first), then
+expands the occasion: Y by the hashing of TS 38.213 section 10.1, the first
+CCEs, the pair order (AL 16 down to 1, set, m, size), skip for K > E and merge
+on equal first CCE, AL, c\ :sub:`init` and A with the RNTI masks ORed. Every
+job is decoded by the one-job model (``bpd_decode_job``) on the occasion's
+clamped soft bits, and the results retire in job order through the duplicate
+and overflow rules. The model packs the detection and occasion records bit for
+bit with the ``BPD_*`` field positions. It also keeps, for every prefix of the
+pair order and of the job order, the counts that an ABORTED record may carry.
+
+Ledger
+~~~~~~
+
+Every accepted occasion is registered at its first beat. A record is matched
+to the oldest open occasion of its context, so a record out of occasion order
+or of another generation shows up as a header mismatch. Detection records must
+equal the expected ones in job order and arrive ahead of the occasion record,
+and every reported RNTI must be in its job's mask.
+
+An occasion that is not aborted must end in exactly its expected record. An
+aborted occasion may end in its full expected record (it was already in the
+record queue) or in an ABORTED record whose counts match one point of the
+search and one prefix of the retired jobs, with exactly the detection records
+already received. No non-ABORTED record may pass an earlier occasion that is
+still open and not aborted.
+
+Whenever the traffic has drained, and at the end, we read every counter over
+APB and compare it with the sums of the fields of the records actually
+received, so every skipped, merged, duplicate, overflow, malformed and aborted
+outcome is matched to exactly one increment. IRQ_STATUS, COMMIT_ERR, BUSY and
+the eight STATUS registers are read at the same points. A register read while
+traffic runs is checked too: a counter exactly, up to a read in the cycle of
+its increment, the interrupt bits within two cycles of a change, and BUSY and
+the owned bit of STATUS within three. The ``irq`` line is checked in every
+cycle once IRQ_STATUS and IRQ_ENABLE have been still for three cycles. A record
+counts, and sets its interrupt bits, in the cycle after its last beat, as the
+specification says.
+
+Port checks run in the interfaces as concurrent assertions: ``s_axis_tready``
+high inside an occasion, ``m_axis`` beats held under backpressure,
+``m_axis_tdata`` zero while ``m_axis_tvalid`` is low, ``pready`` high in every
+access phase, and every output low in reset. A cycle budget and a stall
+watchdog end a test that hangs.
+
+Occasions are built in the testbench. A DCI is encoded with ``bpd_encode_dci``
+under a chosen RNTI and placed at the CCEs of a chosen job, the other CCEs are
+zero or Gaussian noise, and soft bits are clamped to 6 bits. Seeds are fixed
+by ``+seed``.
+
+Tests
+~~~~~
+
+Every test is selected with ``+test=<name>``. ``+bp=<percent>`` sets the
+share of cycles with ``m_axis_tready`` low and ``+gap=<percent>`` the share
+of stream cycles with ``s_axis_tvalid`` low.
+
+============  ==================================================================
+Test          Covers
+============  ==================================================================
+smoke         one context, one DCI at AL 4
+random        four random configurations, 48 occasions over them, recommits
+              in flight, 10 % record backpressure and 10 % stream gaps
+modes         repetition, puncturing and shortening, each with a DCI, with and
+              without noise
+boundary      A = 23 and 24 at AL 1, K = 94 and 95 at AL 2
+sizes         A = 12 and 140, pairs with K > E skipped
+ncce          N\ :sub:`CCE` of 1, 16 and 135, slot 159
+coreset       each CORESET index mod 3 with a UE-specific set at slots 0, 77
+              and 159
+sets          both set types, overlapping common sets (merges), N\ :sub:`CCE`
+              = 1 with M\ :sub:`1` = 8 in both sets (23 merges)
+jobless       occasions with no job, and with only skipped pairs, back to back
+              with decoding ones and no stream gaps
+rnti          DCIs under an RNTI not listed, listed but not enabled, enabled
+              but outside the set's mask, and a good one
+dup           the AL 16 DCI with its AL 8 copy in the other set, and 18
+              distinct DCIs with copies (16 reported, overflow and duplicates)
+extremes      all-zero, all +31, all −32 and alternating full-scale soft bits,
+              and DCIs at full scale
+malformed     every reason against lengths of 1, 10, 18 and 25 beats, back to
+              back, as a reason-by-length cross, then a good occasion
+commit        a commit on the first, a middle and the last beat, a shadow write
+              before ``tlast``, sixteen commits in a row, every refusal reason,
+              and a sweep of the register map
+abort         aborts on the first, a middle and the last beat with stream gaps,
+              an abort before an early ``tlast``, aborts of a context whose jobs
+              decode on one core while another context decodes on the other,
+              an abort that finds nothing, and abort
+              with commit in one write; each followed by an occasion that
+              decodes, with the 96-cycle deadline checked at the ports
+reset         reset alone with a register sweep, reset in mid-traffic, and a
+              beat, an APB access and ``m_axis_tready`` in the first cycle
+              after reset
+backpressure  ``m_axis_tready`` held low for 30,000 and 8,000 cycles at a time
+              while occasions queue up
+throughput    back-to-back occasions of 36 decodes (A = 140, N = 512, L = 8),
+              10 % backpressure, fails above 853 cycles per decode
+latency       one such occasion every 30,720 cycles, each record within
+              30,720 cycles of the last beat
+retarget      the same traffic over four contexts without and with a commit of
+              context 0 every 50 occasions, at most 2 % longer for the others
+              (``+long`` runs 1,000 occasions instead of 150)
+============  ==================================================================
+
+Some cross bins of the malformed coverage cannot be hit: TUSER needs two
+beats, EARLY cannot be exact or long, and LATE is always long.
+
+The second set of tests closes what the first left to the end of a test:
+
+==============  ================================================================
+Test            Covers
+==============  ================================================================
+live            a poller reading counters, IRQ_STATUS, BUSY and STATUS while
+                random traffic runs, with random W1C, enable and clear writes
+races           a W1C of RECORD and MALFORMED and a CNT_CTRL clear in the cycle
+                a record counts, and a clear on a first beat
+abort_stream    aborts of streaming occasions with stream gaps, an early or a
+                late ``tlast`` and a changed tuser, each followed by an occasion
+                that decodes, abort with commit in one write (passing and
+                refused), and aborts that find nothing (ABORT_DONE within 8
+                cycles)
+abort_queue     aborts with a full record queue in front while the other core
+                decodes another context's N = 512 job, deadline at the ports
+abort_stall     records of the other contexts with aborts of one context,
+                against the same traffic without them, at most one blind decode
+                later
+retarget_stall  the same with retargets of one context
+abort_loss      throughput of the other contexts with an abort every 50
+                occasions, at most 2 % loss
+commit_refuse   every refusal reason at its boundaries and their priority,
+                COMMIT_ERR, STATUS, the interrupt and the unchanged active copy
+generation      twenty commits with the wrap from 15 to 0 carried in records
+bp_patterns     six record backpressure patterns, records never interleaved and
+                ``m_axis_tdata`` zero while ``m_axis_tvalid`` is low
+slots           four slots owned under long backpressure, ``s_axis_tready`` low
+                before a first beat and never inside an occasion
+reset_mid       reset in the middle of a record, a streaming occasion and
+                decodes, then a beat, an APB access and ``m_axis_tready`` in the
+                first cycle after reset, from random initial state
+==============  ================================================================
+
+The 96-cycle abort deadline is checked in every test wherever
+``m_axis_tready`` stays high from the CMD write to the last ABORTED record.
+The malformed reason crossed with the occasion length (one beat, short, exact,
+long) is a covergroup of the scoreboard. Its 14 reachable cells are hit by
+``malformed``. Six cells cannot be hit: TUSER needs a second beat, an EARLY
+occasion is always short, and a LATE occasion is always long (a one-beat
+occasion is EARLY, because the shortest occasion is nine beats).
+
+Error rates
+-----------
+
+``make bpd-md`` measures missed detection on the RTL. The blocks come from the
+transmit chain with QPSK over AWGN on fixed seeds, and their soft bits are
+scaled to an rms of 6 steps and quantized to 6 bits. ``tb_bpd_rate`` runs each
+block through ``bpd_top`` as one job and checks every result against the
+bit-exact model, and ``bpd_scl_float.py`` decodes the unquantized LLRs with a
+floating-point min-sum CA-SCL decoder of the same list size and RNTI test. The
+10 % crossings are interpolated between the grid points that bracket them.
+``make bpd-fd`` runs noise-only occasions of 16 CCEs with 23 jobs each and four
+RNTIs on the RTL. The figures are in the README.
+
+Mutants
+-------
+
+Thirty one-line mutants of the PDCCH units, drawn with the PBCH block's draw
+script (half in control logic), are deliberate test bugs in
+``dv/mutants/table.tsv``. ``make mutants`` applies each to a copy of the RTL
+and runs the unit test of its unit. A survivor that is equivalent to the
+original is proved so again by eqy on every run, and a waived row carries its
+reason in the table.
