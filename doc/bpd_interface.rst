@@ -60,6 +60,10 @@ beat b is soft bit 12b + k of the occasion, so CCE c holds soft bits 108c to
 beat 9·N\ :sub:`CCE` − 1, where N\ :sub:`CCE` is taken from the context's
 active configuration at the first beat.
 
+The decoder's error-rate figures assume soft bits that the upstream keeps at
+an rms of about 6 steps (as an automatic gain control does), so that the 6-bit
+range clips rarely at the Es/N0 of interest.
+
 The tag is a 4-bit occasion count of the upstream and is only carried into
 the records. The slot number n\ :sub:`s` (0 to 159) selects the UE-specific
 hashing of the occasion.
