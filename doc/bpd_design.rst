@@ -834,22 +834,52 @@ Retire and records
 Each core's results go into a two-entry buffer of their own, so a core whose
 job ends ahead of the older job on the other core can hand over its result
 and go on. An entry keeps the result, descriptor bits 33:0 and the RNTI value
-that the result's RNTI index selects. Results that are CANCELLED or belong to
-an aborted occasion are dropped from the buffer heads at any time, one per
-cycle, each with ``job_done``.
+that the result's RNTI index selects. We mask the payload to A bits as the
+result is written, so no shifter sits in front of the duplicate compare.
+Results that are CANCELLED or belong to an aborted occasion are dropped from
+the buffer heads at any time, one per cycle, each with ``job_done``.
 
 The occasion list is a set of listed slots with its own age matrix. A slot is
 listed from ``post_occ_push`` until its occasion record is loaded. The oldest
-listed slot retires. When its outcome is known it either loads a MALFORMED
-record, loads a COMPLETE record (when every job has retired, which is at once
-for a jobless occasion), or takes the buffer head that carries its next job
-number. A retired result counts as decoded. A detection is compared with the
-occasion's reported detections (A, RNTI value and the payload masked to A
-bits) in one cycle against 16 registers. A match counts as a duplicate. A new
-detection is reported and remembered while fewer than 16 have been reported,
-and is counted as overflow after that. Only the retiring occasion needs the
-memory, so there is one for the whole unit, and its valid entries are those
-below the occasion's detection count.
+listed slot is the head. When its outcome is known it either loads a
+MALFORMED record, loads a COMPLETE record (when every job has retired, which
+is at once for a jobless occasion), or takes the buffer head that carries its
+next job number.
+
+Retiring runs in two stages, because the head choice and the duplicate
+compare together do not fit in one clock period:
+
+=======  ============================================  =======================
+Stage    Work                                          Writes
+=======  ============================================  =======================
+Take     picks the head slot from the age matrix,      ``retire_valid_reg``,
+         matches its next job number against both      ``retire_slot_reg``,
+         buffer heads and pops the result              ``retire_entry_reg``,
+                                                       decoded count
+Retire   compares a detection with the reported ones,  ``memory_reg``,
+         counts it and loads its detection record      detection, duplicate
+                                                       and overflow counts,
+                                                       ``ser_data_reg``
+=======  ============================================  =======================
+
+A taken result counts as decoded at once, so the head knows its next job
+number in the following cycle. The retire stage runs whenever the record
+serializer is free, and a take can refill the retire register in the cycle it
+empties. Results without a detection therefore pass at one per cycle, and
+detections at one per detection record (five cycles).
+
+A detection is compared with the occasion's reported detections (A, RNTI value
+and masked payload) in one cycle against 16 registers. A match counts as a
+duplicate. A new detection is reported and remembered while fewer than 16 have
+been reported, and is counted as overflow after that. Only the retiring
+occasion needs the memory, so there is one for the whole unit, and its valid
+entries are those below the occasion's detection count.
+
+Occasion records of every status load only while the retire register is
+empty, so the detection record and counts of a taken job are in place ahead
+of its occasion record. A detection record takes its header from
+``retire_slot_reg`` and not from the head, because an abort can move the head
+on while a taken result of the aborted occasion still waits.
 
 A record is built whole in one cycle and passed to the record queue one beat
 a cycle. The queue (``bpd_post_recq``) holds 16 beats with tlast and a few
@@ -861,16 +891,19 @@ bits 43:0 of that beat.
 
 An abort is taken one cycle after ``abort_valid`` and marks every listed slot
 of the context, including one pushed in that cycle, as aborted and pending.
-An occasion whose record loads in that cycle keeps its record. Pending
-ABORTED records are loaded oldest first and ahead of anything from the retire
-side, so they pass every record that is not yet in the queue. An ABORTED
-record carries the decoded, detection, duplicate and overflow counts retired
-so far and the live skipped and merged counts from bpd_seq. The record that
-leaves a context with no pending ABORTED record carries the abort's last flag,
-and an abort that finds nothing pulses ``ev_abort_done`` three cycles after the
-write.
+An occasion whose record loads in that cycle keeps its record. While an
+ABORTED record is pending, nothing is taken. A result taken before the abort
+still retires first, with its detection record, and counts in the ABORTED
+record like any job retired earlier. Pending ABORTED records are loaded
+oldest first and ahead of anything from the retire side, so they pass every
+record that is not yet in the queue. An ABORTED record carries the decoded,
+detection, duplicate and overflow counts retired so far and the live skipped
+and merged counts from bpd_seq. The record that leaves a context with no
+pending ABORTED record carries the abort's last flag, and an abort that finds
+nothing pulses ``ev_abort_done`` three cycles after the write.
 
 With ``m_axis_tready`` high, the worst case is a full queue (16 beats), a
-detection record being loaded (4 beats) and four ABORTED records (2 beats and
-one load cycle each), about 35 cycles. The unit test measures 25 cycles for
-two aborts of two contexts over a full queue, within the specification's 96.
+detection record being loaded and a taken detection behind it (4 beats and
+one load cycle each), and four ABORTED records (2 beats and one load cycle
+each), about 40 cycles. The unit test measures 30 cycles for two aborts of
+two contexts over a full queue, within the specification's 96.

@@ -1,9 +1,10 @@
 // Retire stage and records of the PDCCH decoder
 // Results of both cores wait in a two-entry buffer per core, and the oldest
-// listed occasion takes them in job order. We check every detection against
-// the occasion's reported ones, build its record and pass it beat by beat
-// into the record queue. An abort lists its occasions and their ABORTED
-// records go ahead of anything the retire side has not yet started.
+// listed occasion takes them in job order into a one-entry retire register.
+// In the next stage we check the taken detection against the occasion's
+// reported ones, build its record and pass it beat by beat into the record
+// queue. An abort lists its occasions and their ABORTED records go ahead of
+// anything the retire side has not yet taken.
 
 `include "bpd_defs.vh"
 
@@ -56,7 +57,8 @@ module bpd_post (
   localparam BEAT_W = `BPD_BEAT_W64;
   localparam OS_W = `BPD_OS_W;
 
-  // Result buffer entry: result, descriptor bits 33:0 and the matched RNTI
+  // Result buffer entry: result with its payload masked to A bits,
+  // descriptor bits 33:0 and the matched RNTI
   localparam JD_KEEP = 34;
   localparam ENT_W = `BPD_RES_W + JD_KEEP + `BPD_RNTI_W;
   localparam RB_DEPTH = 2;
@@ -94,6 +96,11 @@ module bpd_post (
   reg [CNT_W-1:0] duplicates_reg[0:SLOTS-1];
   reg [CNT_W-1:0] overflow_reg[0:SLOTS-1];
 
+  // Taken result
+  reg retire_valid_reg;
+  reg [OCC_W-1:0] retire_slot_reg;
+  reg [ENT_W-1:0] retire_entry_reg;
+
   // Reported detections of the retiring occasion
   reg [KEY_W-1:0] memory_reg[0:`BPD_DET_MAX-1];
 
@@ -119,8 +126,11 @@ module bpd_post (
   reg [SLOTS-1:0] retire_set;
   reg [SLOTS-1:0] retire_head;
   reg [SLOTS-1:0] abort_head;
-  reg [OCC_W-1:0] retire_slot;
+  reg [OCC_W-1:0] head_slot;
   reg [OCC_W-1:0] abort_slot;
+  reg [SLOTS-1:0] slot_malformed;
+  reg [SLOTS-1:0] slot_complete;
+  reg [CORES*SLOTS-1:0] next_job_hit;
   reg [SLOTS-1:0] listed_now;
   reg [SLOTS-1:0] abort_match;
   reg [SLOTS-1:0] load_mask;
@@ -150,38 +160,60 @@ module bpd_post (
         if (abort_pend_reg[k] && older_reg[k*SLOTS+s]) abort_head[s] = 1'b0;
       end
     end
-    retire_slot = {OCC_W{1'b0}};
-    abort_slot  = {OCC_W{1'b0}};
+    head_slot  = {OCC_W{1'b0}};
+    abort_slot = {OCC_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (retire_head[s]) retire_slot = s[OCC_W-1:0];
+      if (retire_head[s]) head_slot = s[OCC_W-1:0];
       if (abort_head[s]) abort_slot = s[OCC_W-1:0];
     end
   end
 
-  // Retire decision
-  wire abort_load = ser_free && (|abort_pend_reg);
-  wire head_known = (|retire_head) && info_reg[retire_slot] && !abort_load && ser_free;
-  wire head_malformed = head_known && (reason_reg[retire_slot] != `BPD_MAL_NONE);
-  wire head_complete = head_known && !head_malformed
-      && (decoded_reg[retire_slot] == jobs_reg[retire_slot]);
+  // Per-slot state of the head, selected one-hot so that the age matrix and
+  // the slot compares run side by side
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      slot_malformed[s] = (reason_reg[s] != `BPD_MAL_NONE);
+      slot_complete[s]  = (decoded_reg[s] == jobs_reg[s]);
+      for (c = 0; c < CORES; c = c + 1) begin
+        next_job_hit[c*SLOTS+s] = (head_entry[c][`BPD_RES_W+1:`BPD_RES_W] == s[OCC_W-1:0])
+            && ({1'b0, head_entry[c][`BPD_RES_W+7:`BPD_RES_W+2]} == decoded_reg[s]);
+      end
+    end
+  end
+
+  // Take and occasion decisions
+  // Occasion records, ABORTED ones too, wait for an empty retire register, so
+  // that a taken job's detection record and counts go ahead of them.
+  wire retire_busy = retire_valid_reg && !ser_free;
+  wire abort_any = |abort_pend_reg;
+  wire abort_load = ser_free && abort_any && !retire_valid_reg;
+  wire head_info = |(retire_head & info_reg);
+  wire head_bad = |(retire_head & info_reg & slot_malformed);
+  wire head_done = |(retire_head & info_reg & ~slot_malformed & slot_complete);
+  wire take_open = head_info && !head_bad && !head_done && !abort_any && !retire_busy;
+  wire head_known = head_info && ser_free && !retire_valid_reg && !abort_any;
+  wire head_malformed = head_known && head_bad;
+  wire head_complete = head_known && head_done;
 
   always @(*) begin
     for (c = 0; c < CORES; c = c + 1) begin
       head_drop[c] = head_valid[c] && (head_entry[c][`BPD_RES_CANCELLED]
           || aborted_reg[head_entry[c][`BPD_RES_W+1:`BPD_RES_W]]);
-      head_match[c] = head_valid[c] && !head_drop[c] && head_known && !head_malformed
-          && !head_complete
-          && (head_entry[c][`BPD_RES_W+1:`BPD_RES_W] == retire_slot)
-          && ({1'b0, head_entry[c][`BPD_RES_W+7:`BPD_RES_W+2]} == decoded_reg[retire_slot]);
+      head_match[c] = head_valid[c] && !head_drop[c] && take_open
+          && (|(retire_head & next_job_hit[c*SLOTS+:SLOTS]));
     end
   end
 
-  wire retire = |head_match;
-  wire retire_core = !head_match[0];
-  wire [ENT_W-1:0] result = head_entry[retire_core];
-  wire [CORES-1:0] drop_pick = retire ? {CORES{1'b0}} :
+  wire take = |head_match;
+  wire take_core = !head_match[0];
+  wire [CORES-1:0] drop_pick = take ? {CORES{1'b0}} :
       head_drop[0] ? 2'b01 : head_drop[1] ? 2'b10 : 2'b00;
-  wire [CORES-1:0] rb_pop = (retire ? (2'b01 << retire_core) : 2'b00) | drop_pick;
+  wire [CORES-1:0] rb_pop = (take ? (2'b01 << take_core) : 2'b00) | drop_pick;
+
+  // Retire of the taken result, while the serializer is free
+  wire retire = retire_valid_reg && ser_free;
+  wire [OCC_W-1:0] retire_slot = retire_slot_reg;
+  wire [ENT_W-1:0] result = retire_entry_reg;
 
   // Fields of the retired result. The cancel flag, slot, job and buffer
   // were used on the buffer head already.
@@ -191,8 +223,7 @@ module bpd_post (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`BPD_RNTI_W-1:0] res_rnti = result[ENT_W-1-:`BPD_RNTI_W];
   wire [`BPD_A_W-1:0] res_a = jd[`BPD_JD_A];
-  wire [PAY_W-1:0] pay_mask = ~({PAY_W{1'b1}} << res_a);
-  wire [PAY_W-1:0] res_payload = res[`BPD_RES_PAYLOAD] & pay_mask;
+  wire [PAY_W-1:0] res_payload = res[`BPD_RES_PAYLOAD];
   wire [KEY_W-1:0] res_key = {res_a, res_rnti, res_payload};
   wire [DET_W-1:0] head_detections = detections_reg[retire_slot];
 
@@ -213,8 +244,10 @@ module bpd_post (
   // Record to load, from the abort side or the retire side
   wire occ_load = abort_load || head_malformed || head_complete;
   wire load = occ_load || emit;
-  wire [OCC_W-1:0] rec_slot = abort_load ? abort_slot : retire_slot;
-  // A record takes only the header fields of its snapshot.
+  // A detection record takes the header of the taken result's slot, which
+  // need not be the head any more once an abort has passed it. A record
+  // takes only the header fields of its snapshot.
+  wire [OCC_W-1:0] rec_slot = retire_valid_reg ? retire_slot : abort_any ? abort_slot : head_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OS_W-1:0] rec_os = os_flat[rec_slot*OS_W+:OS_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -297,6 +330,28 @@ module bpd_post (
   // Result buffers
   wire [CORES-1:0] rb_push = res_valid & res_ready;
 
+  // The payload is masked to A bits on the way in, which keeps the shifter
+  // off the duplicate compare.
+  reg [ENT_W-1:0] rb_new[0:CORES-1];
+  reg [`BPD_RES_W-1:0] new_res;
+  reg [JD_KEEP-1:0] new_jd;
+  reg [`BPD_A_W-1:0] new_a;
+
+  always @(*) begin
+    for (c = 0; c < CORES; c = c + 1) begin
+      new_res = res_data_flat[c*`BPD_RES_W+:`BPD_RES_W];
+      new_jd = res_jd_flat[c*`BPD_JD_W+:JD_KEEP];
+      new_a = new_jd[`BPD_JD_A];
+      new_res[`BPD_RES_PAYLOAD] = new_res[`BPD_RES_PAYLOAD] & ~({PAY_W{1'b1}} << new_a);
+      rb_new[c] = {
+        res_jd_flat[c*`BPD_JD_W+`BPD_JD_RNTIS_LSB+
+            res_data_flat[c*`BPD_RES_W+1+:`BPD_RNTI_IDX_W]*`BPD_RNTI_W+:`BPD_RNTI_W],
+        new_jd,
+        new_res
+      };
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rb_rd_reg <= {CORES{1'b0}};
@@ -310,12 +365,7 @@ module bpd_post (
     end else begin
       for (c = 0; c < CORES; c = c + 1) begin
         if (rb_push[c]) begin
-          rb_entry_reg[c*RB_DEPTH+rb_wr_reg[c]] <= {
-            res_jd_flat[c*`BPD_JD_W+`BPD_JD_RNTIS_LSB+
-                res_data_flat[c*`BPD_RES_W+1+:`BPD_RNTI_IDX_W]*`BPD_RNTI_W+:`BPD_RNTI_W],
-            res_jd_flat[c*`BPD_JD_W+:JD_KEEP],
-            res_data_flat[c*`BPD_RES_W+:`BPD_RES_W]
-          };
+          rb_entry_reg[c*RB_DEPTH+rb_wr_reg[c]] <= rb_new[c];
           rb_wr_reg[c] <= !rb_wr_reg[c];
         end
         if (rb_pop[c]) rb_rd_reg[c] <= !rb_rd_reg[c];
@@ -369,8 +419,11 @@ module bpd_post (
         reason_reg[post_info_slot]  <= post_info_reason;
       end
 
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (take && retire_head[s]) decoded_reg[s] <= decoded_reg[s] + 1'b1;
+      end
+
       if (retire) begin
-        decoded_reg[retire_slot] <= decoded_reg[retire_slot] + 1'b1;
         if (emit) detections_reg[retire_slot] <= head_detections + 1'b1;
         if (count_duplicate) duplicates_reg[retire_slot] <= duplicates_reg[retire_slot] + 1'b1;
         if (count_overflow) overflow_reg[retire_slot] <= overflow_reg[retire_slot] + 1'b1;
@@ -385,6 +438,23 @@ module bpd_post (
       abort_pend_reg <= (abort_load ? abort_pend_reg & ~(1 << abort_slot) : abort_pend_reg)
           | abort_match;
     end
+  end
+
+  // Retire register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid_reg <= 1'b0;
+      retire_slot_reg  <= {OCC_W{1'b0}};
+    end else if (take) begin
+      retire_valid_reg <= 1'b1;
+      retire_slot_reg  <= head_slot;
+    end else if (retire) begin
+      retire_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) retire_entry_reg <= head_entry[take_core];
   end
 
   // Reported detections
@@ -424,7 +494,7 @@ module bpd_post (
       abort_ctx_q_reg <= abort_ctx;
       none_found_reg <= none_found;
       job_done_reg <= |rb_pop;
-      job_done_slot_reg <= retire ? retire_slot : head_entry[drop_pick[1]][`BPD_RES_W+1:`BPD_RES_W];
+      job_done_slot_reg <= take ? head_slot : head_entry[drop_pick[1]][`BPD_RES_W+1:`BPD_RES_W];
     end
   end
 

@@ -688,6 +688,20 @@ module tb_bpd_post;
     end
     drain(20_000);
 
+    // Abort of the occasion whose taken detection waits for the serializer,
+    // while an occasion of another context is already the head
+    ready_mode = 3;
+    occ = make_occasion(12, 0, 100, 24);
+    run_occasion(occ, 1, 1, 9);
+    other = make_occasion(3, 0, 100, 3);
+    while (other.ctx == occ.ctx) other.ctx = rng.range(0, 7);
+    run_occasion(other, 1, 0, 0);
+    repeat (300) @(negedge clk);
+    if (!dut.retire_valid_reg) fail("no taken result waiting before the abort");
+    abort_context(occ.ctx);
+    ready_mode = 0;
+    drain(20_000);
+
     // Two aborts over a full record queue, whose ABORTED records pass the
     // records of an older occasion of another context, with the ready held
     // high from the abort on
