@@ -79,7 +79,22 @@ module bpd_regs (
   // APB access phase
   wire access = rst_n && psel && penable;
   wire write_access = access && pwrite;
-  wire [`BPD_ADDR_W-1:0] word_addr = {paddr[`BPD_ADDR_W-1:2], 2'b00};
+
+  // The address is registered in the setup phase, so that the decode and the
+  // read multiplexer start from a register rather than from the port, whose
+  // input delay left the read path too little of the cycle. APB holds paddr
+  // from setup to access, so the access still sees its own address. The
+  // register also takes a setup phase in the last cycle of a reset, because
+  // an access may follow in the first cycle after it.
+  reg [`BPD_ADDR_W-1:2] addr_reg;
+
+  always @(posedge clk) begin
+    if (psel && !penable) begin
+      addr_reg <= paddr[`BPD_ADDR_W-1:2];
+    end
+  end
+
+  wire [`BPD_ADDR_W-1:0] word_addr = {addr_reg, 2'b00};
   wire in_ctx_space = (word_addr >= `BPD_REG_CTX_BASE) && (word_addr < CTX_END);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BPD_ADDR_W-1:0] ctx_rel = word_addr - `BPD_REG_CTX_BASE;
