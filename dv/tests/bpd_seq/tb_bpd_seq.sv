@@ -226,7 +226,9 @@ module tb_bpd_seq;
   end
 
   // Core state as bpd_seq sees it
-  always @(*) begin
+  // always_comb runs once at time zero, which the queue sizes alone would
+  // never trigger in a four-state simulator.
+  always_comb begin
     for (int c = 0; c < CORES; c++) begin
       core_ld_ready[c] = core_jobs[c].size() < 2;
       core_idle[c] = core_jobs[c].size() == 0;
