@@ -199,7 +199,6 @@ module bpd_rrc (
   reg  [LANES*IN_W-1:0] group;
   reg  [LANES*IN_W-1:0] descrambled;
   reg                   soft_valid_reg;
-  reg  [   GROUP_W-1:0] soft_group_reg;
   reg                   soft_last_reg;
   reg  [LANES*IN_W-1:0] soft_reg;
 
@@ -242,9 +241,8 @@ module bpd_rrc (
     end else begin
       soft_valid_reg <= data_valid_reg & ~fe_start;
     end
-    soft_group_reg <= data_group_reg;
-    soft_last_reg  <= data_last_reg;
-    soft_reg       <= descrambled;
+    soft_last_reg <= data_last_reg;
+    soft_reg      <= descrambled;
   end
 
   // Rate recovery into the position buffer
@@ -252,15 +250,24 @@ module bpd_rrc (
   // positions are never written and are substituted at the read-out.
   reg [QUAD_BITS-1:0] position_quad[0:QUADS-1];
 
-  wire [QCOUNT_W-1:0] soft_quad = {soft_group_reg, 1'b0};
+  // The quads a group writes are worked out a stage ahead, from the group
+  // entering the descrambler, so that the read-modify-write of the buffer
+  // starts from registers.
+  wire [QCOUNT_W-1:0] data_quad = {data_group_reg, 1'b0};
   wire repeating = mode_reg == `BPD_MODE_REPEAT;
   wire puncturing = mode_reg == `BPD_MODE_PUNCTURE;
   wire [QUAD_W-1:0] quad_offset = puncturing ? punct_quads_reg : {QUAD_W{1'b0}};
-  wire [QUAD_W-1:0] target_low = (soft_quad[QUAD_W-1:0] + quad_offset) & quad_mask_reg;
-  wire [QUAD_W-1:0] target_high = (soft_quad[QUAD_W-1:0] + quad_offset + 1'b1) & quad_mask_reg;
-  wire high_valid = (soft_quad + 1'b1) < e_quads_reg;
-  wire first_pass = soft_group_reg < pass_groups_reg;
-  wire adding = repeating & ~first_pass;
+  reg [QUAD_W-1:0] target_low_reg;
+  reg [QUAD_W-1:0] target_high_reg;
+  reg high_valid_reg;
+  reg adding_reg;
+
+  always @(posedge clk) begin
+    target_low_reg  <= (data_quad[QUAD_W-1:0] + quad_offset) & quad_mask_reg;
+    target_high_reg <= (data_quad[QUAD_W-1:0] + quad_offset + 1'b1) & quad_mask_reg;
+    high_valid_reg  <= (data_quad + 1'b1) < e_quads_reg;
+    adding_reg      <= repeating & (data_group_reg >= pass_groups_reg);
+  end
 
   reg [QUAD_BITS-1:0] write_low;
   reg [QUAD_BITS-1:0] write_high;
@@ -270,11 +277,11 @@ module bpd_rrc (
   reg signed [SUM_W-1:0] soft_value;
 
   always @(*) begin
-    earlier = {position_quad[target_high], position_quad[target_low]};
+    earlier = {position_quad[target_high_reg], position_quad[target_low_reg]};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       soft_value = {{(SUM_W - IN_W) {soft_reg[IN_W*lane+IN_W-1]}}, soft_reg[IN_W*lane+:IN_W]};
       sum = soft_value;
-      if (adding) begin
+      if (adding_reg) begin
         sum = soft_value + {earlier[CH_W*lane+CH_W-1], earlier[CH_W*lane+:CH_W]};
       end
       if (sum > SUM_MAX) begin
@@ -290,9 +297,9 @@ module bpd_rrc (
 
   always @(posedge clk) begin
     if (soft_valid_reg) begin
-      position_quad[target_low] <= write_low;
-      if (high_valid) begin
-        position_quad[target_high] <= write_high;
+      position_quad[target_low_reg] <= write_low;
+      if (high_valid_reg) begin
+        position_quad[target_high_reg] <= write_high;
       end
     end
   end
