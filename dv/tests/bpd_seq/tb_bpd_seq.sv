@@ -207,6 +207,7 @@ module tb_bpd_seq;
   Job      core_jobs   [CORES][$];
   Job      results     [$];
   Job      fe_job;
+  int      fe_finished = -1;
   int      fast_cores = 0;
   int      core_choices[CORES];
   int      idle_choices = 0;
@@ -243,7 +244,29 @@ module tb_bpd_seq;
   end
 
   // Front end and core loads
+  // The drop of an aborted job and the next fe_start can come at one edge.
+  // Both are handled in this block, the drop first, because two blocks would
+  // race on fe_job.
   always @(posedge clk) begin
+    if (rst_n && ld_done != 0) begin
+      if (fe_job == null) fail("ld_done without a front-end job");
+      else begin
+        if (fe_job.occ.aborted && fe_job.occ.abort_time + 2 < now)
+          fail("job of an aborted occasion loaded");
+        fe_job.decode_cycles = fast_cores ? rng.range(5, 30) : rng.range(60, 300);
+        core_jobs[fe_core].push_back(fe_job);
+        fe_job = null;
+      end
+    end
+
+    // A job of an aborted occasion leaves the front end without a load, and
+    // bpd_seq counts it done itself.
+    if (rst_n && fe_finished >= 0 && now == fe_finished + 1 && fe_job != null && ld_done == 0) begin
+      if (!fe_job.occ.aborted) fail("front-end job neither loaded nor dropped");
+      fe_job.occ.done++;
+      fe_job = null;
+    end
+
     if (rst_n && fe_start) begin
       automatic Occasion occ = slot_occ[fe_jd[`BPD_JD_OCC]];
       int expected_core;
@@ -279,16 +302,6 @@ module tb_bpd_seq;
       fe_job.index = index;
       fe_job.core = fe_core;
     end
-    if (rst_n && ld_done != 0) begin
-      if (fe_job == null) fail("ld_done without a front-end job");
-      else begin
-        if (fe_job.occ.aborted && fe_job.occ.abort_time + 2 < now)
-          fail("job of an aborted occasion loaded");
-        fe_job.decode_cycles = fast_cores ? rng.range(5, 30) : rng.range(60, 300);
-        core_jobs[fe_core].push_back(fe_job);
-        fe_job = null;
-      end
-    end
   end
 
   // Front-end stand-in: bpd_frozen and bpd_rrc finish on their own time
@@ -313,17 +326,6 @@ module tb_bpd_seq;
     end
   end
 
-  // A job of an aborted occasion leaves the front end without a load, and
-  // bpd_seq counts it done itself.
-  int fe_finished = -1;
-  always @(posedge clk) begin
-    if (rst_n && fe_finished >= 0 && now == fe_finished + 1 && fe_job != null && ld_done == 0) begin
-      if (!fe_job.occ.aborted) fail("front-end job neither loaded nor dropped");
-      fe_job.occ.done++;
-      fe_job = null;
-    end
-  end
-
   // Cores: the oldest job decodes, a cancel ends it early
   for (genvar c = 0; c < CORES; c++) begin : g_core
     initial begin
@@ -342,7 +344,8 @@ module tb_bpd_seq;
   always @(posedge clk) begin
     if (rst_n && cancel_valid) begin
       for (int c = 0; c < CORES; c++)
-        foreach (core_jobs[c][i]) if (cancel_occ[core_jobs[c][i].occ.slot]) core_jobs[c][i].cancelled = 1;
+        for (int i = 0; i < core_jobs[c].size(); i++)
+          if (cancel_occ[core_jobs[c][i].occ.slot]) core_jobs[c][i].cancelled = 1;
     end
   end
 
@@ -406,9 +409,28 @@ module tb_bpd_seq;
     end
   end
 
-  // Buffer and slot releases, each against its rule
+  // Cancels and releases
+  // A buffer can be released in the cycle of its exp_cancel, so the cancels
+  // are checked first, in the same block, while the buffer still has its owner.
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        if (exp_cancel[b]) begin
+          if (buf_occ[b] == null) fail("exp_cancel of a free buffer");
+          else if (!buf_occ[b].aborted && !buf_occ[b].malformed()) fail("exp_cancel of a live occasion");
+        end
+      end
+      if (cancel_valid) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          automatic bit want = slot_occ[s] != null && slot_occ[s].aborted && slot_occ[s].rec_time < 0;
+          if (cancel_occ[s] && (slot_occ[s] == null || !slot_occ[s].aborted))
+            fail($sformatf("cancel of slot %0d, not aborted", s));
+          if (want && !cancel_occ[s] && slot_occ[s].abort_time + 3 > now)
+            fail($sformatf("slot %0d aborted but not cancelled", s));
+        end
+      end
+
+      // Releases, each against its rule
       for (int b = 0; b < 2; b++) begin
         if (buf_release[b]) begin
           automatic Occasion occ = buf_occ[b];
@@ -479,26 +501,6 @@ module tb_bpd_seq;
         occ.exp_time = now;
         @(negedge clk);
         exp_done = 0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int b = 0; b < 2; b++) begin
-        if (exp_cancel[b]) begin
-          if (buf_occ[b] == null) fail("exp_cancel of a free buffer");
-          else if (!buf_occ[b].aborted && !buf_occ[b].malformed()) fail("exp_cancel of a live occasion");
-        end
-      end
-      if (cancel_valid) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          automatic bit want = slot_occ[s] != null && slot_occ[s].aborted && slot_occ[s].rec_time < 0;
-          if (cancel_occ[s] && (slot_occ[s] == null || !slot_occ[s].aborted))
-            fail($sformatf("cancel of slot %0d, not aborted", s));
-          if (want && !cancel_occ[s] && slot_occ[s].abort_time + 3 > now)
-            fail($sformatf("slot %0d aborted but not cancelled", s));
-        end
       end
     end
   end
@@ -676,7 +678,7 @@ module tb_bpd_seq;
   end
 
   initial begin
-    longint unsigned seed = 1;
+    automatic longint unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     rng = new(seed);
     repeat (3) @(negedge clk);
