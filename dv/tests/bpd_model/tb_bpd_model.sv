@@ -222,8 +222,8 @@ module tb_bpd_model;
   endtask
 
   initial begin
-    string frozen_path = "dv/tests/cases/bpd_frozen.txt";
-    string tx_path = "dv/tests/cases/bpd_tx.txt";
+    automatic string frozen_path = "dv/tests/cases/bpd_frozen.txt";
+    automatic string tx_path = "dv/tests/cases/bpd_tx.txt";
     void'($value$plusargs("frozen=%s", frozen_path));
     void'($value$plusargs("cases=%s", tx_path));
     check_tables();

@@ -253,7 +253,7 @@ module tb_bpd_post;
   // Record stream ready: 0 high, 1 random 10 % low, 2 long stretches low,
   // 3 held low
   initial begin
-    int stretch = 0;
+    automatic int stretch = 0;
     forever begin
       @(negedge clk);
       case (ready_mode)
@@ -741,7 +741,7 @@ module tb_bpd_post;
   end
 
   initial begin
-    longint unsigned seed = 1;
+    automatic longint unsigned seed = 1;
     void'($value$plusargs("seed=%d", seed));
     rng = new(seed);
     repeat (3) @(negedge clk);
