@@ -64,30 +64,30 @@ a CCE buffer (0 or 1). The flat buses hold entry i in bits W·i + W − 1 to W·
 bpd_regs
 ~~~~~~~~
 
-================  ===  ===========  ===============================================
-Signal            Dir  Width        Meaning
-================  ===  ===========  ===============================================
-act_enable        out  8            enable of each context's active copy
-act_ncce_flat     out  8 × 8        N_CCE of each context's active copy
-occ_slot_avail    out  1            an occasion slot is free
-occ_free_slot     out  2            lowest free slot
-occ_accept        in   1            a first beat is accepted into occ_free_slot
-occ_accept_ctx    in   3            its context
-occ_accept_slotnum in  8            its slot number
-occ_accept_tag    in   4            its tag
-os_flat           out  4 × OS_W     snapshot of each slot (``BPD_OS_*``)
-os_owned          out  4            slot owned
-occ_release       in   4            slot freed (from bpd_seq)
-abort_valid       out  1            ABORT written
-abort_ctx         out  3            its context
-ev_occ_rec        in   1            an occasion record's last beat left
-ev_occ_status     in   2            its status
-ev_occ_counts     in   44           its beat 1 bits 107:64 (decoded to overflow)
-ev_det_rec        in   1            a detection record's last beat left
-ev_abort_done     in   1            an abort's last ABORTED record left, or it
-                                    found nothing
-core_busy         in   2            for the BUSY register
-================  ===  ===========  ===============================================
+==================  ===  ========  ============================================
+Signal              Dir  Width     Meaning
+==================  ===  ========  ============================================
+act_enable          out  8         enable of each context's active copy
+act_ncce_flat       out  8 × 8     N_CCE of each context's active copy
+occ_slot_avail      out  1         an occasion slot is free
+occ_free_slot       out  2         lowest free slot
+occ_accept          in   1         a first beat is accepted into occ_free_slot
+occ_accept_ctx      in   3         its context
+occ_accept_slotnum  in   8         its slot number
+occ_accept_tag      in   4         its tag
+os_flat             out  4 × OS_W  snapshot of each slot (``BPD_OS_*``)
+os_owned            out  4         slot owned
+occ_release         in   4         slot freed (from bpd_seq)
+abort_valid         out  1         ABORT written
+abort_ctx           out  3         its context
+ev_occ_rec          in   1         an occasion record's last beat left
+ev_occ_status       in   2         its status
+ev_occ_counts       in   44        its beat 1 bits 107:64 (decoded to overflow)
+ev_det_rec          in   1         a detection record's last beat left
+ev_abort_done       in   1         an abort's last ABORTED record left, or it
+                                   found nothing
+core_busy           in   2         for the BUSY register
+==================  ===  ========  ============================================
 
 A first beat in the cycle of a COMMIT write takes the snapshot of the active
 copy as it was before the write.
@@ -95,22 +95,22 @@ copy as it was before the write.
 bpd_ingest
 ~~~~~~~~~~
 
-================  ===  =====  =====================================================
-Signal            Dir  Width  Meaning
-================  ===  =====  =====================================================
-occ_start         out  1      first beat accepted (with occ_accept to bpd_regs)
-occ_start_slot    out  2      its slot
-occ_start_buf     out  1      its buffer
-occ_end           out  1      the occasion's tlast was consumed
-occ_end_slot      out  2      its slot
-occ_end_reason    out  3      malformed reason, 0 when well formed
-occ_end_aborted   out  1      the occasion was aborted while streaming
-buf_release       in   2      buffer freed (from bpd_seq)
-rd_en             in   1      buffer read (from bpd_rrc)
-rd_buf            in   1      buffer read
-rd_addr           in   11     beat number read
-rd_data           out  72     clamped beat, two cycles after rd_en
-================  ===  =====  =====================================================
+===============  ===  =====  =================================================
+Signal           Dir  Width  Meaning
+===============  ===  =====  =================================================
+occ_start        out  1      first beat accepted (with occ_accept to bpd_regs)
+occ_start_slot   out  2      its slot
+occ_start_buf    out  1      its buffer
+occ_end          out  1      the occasion's tlast was consumed
+occ_end_slot     out  2      its slot
+occ_end_reason   out  3      malformed reason, 0 when well formed
+occ_end_aborted  out  1      the occasion was aborted while streaming
+buf_release      in   2      buffer freed (from bpd_seq)
+rd_en            in   1      buffer read (from bpd_rrc)
+rd_buf           in   1      buffer read
+rd_addr          in   11     beat number read
+rd_data          out  72     clamped beat, two cycles after rd_en
+===============  ===  =====  =================================================
 
 Buffer b is written only while its occasion streams and read only after its
 ``tlast``, so one-port macros serve (``bpd_ram_1p``, a 2,048 × 72 wrapper of
@@ -119,23 +119,23 @@ one 2048 × 64 and two 1024 × 8 SRAM macros).
 bpd_search
 ~~~~~~~~~~
 
-================  ===  =======  ===================================================
-Signal            Dir  Width    Meaning
-================  ===  =======  ===================================================
-occ_start         in   1        from bpd_ingest, with slot and buffer
-os_flat           in   4 × OS   snapshots
-exp_done          out  1        expansion of a buffer's occasion ended
-exp_done_buf      out  1        its buffer
-exp_jobs          out  7        job count
-exp_skipped       out  9        skipped pairs
-exp_merged        out  9        merged pairs
-live_skipped_flat out  2 × 9    skipped so far, per buffer
-live_merged_flat  out  2 × 9    merged so far, per buffer
-exp_cancel        in   2        stop a buffer's expansion, no exp_done follows
-job_rd_buf        in   1        job table read
-job_rd_idx        in   6        job index
-job_rd_jd         out  JD_W     job descriptor, in the same cycle
-================  ===  =======  ===================================================
+=================  ===  ======  ==============================================
+Signal             Dir  Width   Meaning
+=================  ===  ======  ==============================================
+occ_start          in   1       from bpd_ingest, with slot and buffer
+os_flat            in   4 × OS  snapshots
+exp_done           out  1       expansion of a buffer's occasion ended
+exp_done_buf       out  1       its buffer
+exp_jobs           out  7       job count
+exp_skipped        out  9       skipped pairs
+exp_merged         out  9       merged pairs
+live_skipped_flat  out  2 × 9   skipped so far, per buffer
+live_merged_flat   out  2 × 9   merged so far, per buffer
+exp_cancel         in   2       stop a buffer's expansion, no exp_done follows
+job_rd_buf         in   1       job table read
+job_rd_idx         in   6       job index
+job_rd_jd          out  JD_W    job descriptor, in the same cycle
+=================  ===  ======  ==============================================
 
 The job table holds a short entry per job (first CCE, AL, set, m, size index,
 RNTI mask), one table per buffer, and the descriptor is formed from the entry
@@ -145,34 +145,34 @@ issues no job of an occasion before its exp_done.
 bpd_seq
 ~~~~~~~
 
-================  ===  =======  ===================================================
-Signal            Dir  Width    Meaning
-================  ===  =======  ===================================================
-fe_start          out  1        front end starts a job
-fe_core           out  1        core that gets it (held until ld_done)
-fe_jd             out  JD_W     its descriptor (held until ld_done)
-fz_done           in   1        bpd_frozen has written the frozen descriptor
-rr_done           in   1        bpd_rrc has written the channel buffer
-ld_done           out  2        per core, the spare half is loaded (with fe_jd)
-core_ld_ready     in   2        per core, the spare half may be loaded
-core_idle         in   2        per core, nothing decoding or loaded
-cancel_valid      out  1        cancel jobs in the cores
-cancel_occ        out  4        of these slots
-post_occ_push     out  1        an occasion was accepted (acceptance order)
-post_occ_slot     out  2        its slot
-post_info_valid   out  1        an occasion's outcome is known
-post_info_slot    out  2        its slot
-post_info_jobs    out  7        its job count
-post_info_skipped out  9        skipped
-post_info_merged  out  9        merged
-post_info_reason  out  3        malformed reason, 0 when well formed
-live_skipped_flat out  4 × 9    per slot, skipped so far (for ABORTED records)
-live_merged_flat  out  4 × 9    per slot, merged so far
-job_done          in   1        bpd_post took a result (retired or dropped)
-job_done_slot     in   2        its slot
-rec_sent          in   1        an occasion record's last beat left
-rec_sent_slot     in   2        its slot
-================  ===  =======  ===================================================
+=================  ===  =====  ===============================================
+Signal             Dir  Width  Meaning
+=================  ===  =====  ===============================================
+fe_start           out  1      front end starts a job
+fe_core            out  1      core that gets it (held until ld_done)
+fe_jd              out  JD_W   its descriptor (held until ld_done)
+fz_done            in   1      bpd_frozen has written the frozen descriptor
+rr_done            in   1      bpd_rrc has written the channel buffer
+ld_done            out  2      per core, the spare half is loaded (with fe_jd)
+core_ld_ready      in   2      per core, the spare half may be loaded
+core_idle          in   2      per core, nothing decoding or loaded
+cancel_valid       out  1      cancel jobs in the cores
+cancel_occ         out  4      of these slots
+post_occ_push      out  1      an occasion was accepted (acceptance order)
+post_occ_slot      out  2      its slot
+post_info_valid    out  1      an occasion's outcome is known
+post_info_slot     out  2      its slot
+post_info_jobs     out  7      its job count
+post_info_skipped  out  9      skipped
+post_info_merged   out  9      merged
+post_info_reason   out  3      malformed reason, 0 when well formed
+live_skipped_flat  out  4 × 9  per slot, skipped so far (for ABORTED records)
+live_merged_flat   out  4 × 9  per slot, merged so far
+job_done           in   1      bpd_post took a result (retired or dropped)
+job_done_slot      in   2      its slot
+rec_sent           in   1      an occasion record's last beat left
+rec_sent_slot      in   2      its slot
+=================  ===  =====  ===============================================
 
 bpd_seq issues the jobs of occasions in acceptance order and the jobs of one
 occasion in job order, one front-end job at a time. The core is an idle core
@@ -196,25 +196,25 @@ core fe_core.
 bpd_core
 ~~~~~~~~
 
-================  ===  =======  ===================================================
-Signal            Dir  Width    Meaning
-================  ===  =======  ===================================================
-cb_wr_en          in   1        channel buffer word write into the spare half
-cb_wr_addr        in   6        word
-cb_wr_data        in   64       eight channel LLRs
-fd_wr_en          in   1        frozen descriptor write into the spare half
-fd_wr_data        in   FD_W     frozen descriptor
-ld_done           in   1        the spare half is complete
-ld_jd             in   JD_W     its job descriptor
-ld_ready          out  1        the spare half is free
-idle              out  1        no job decoding or loaded
-cancel_valid      in   1        end every loaded or running job of these slots
-cancel_occ        in   4        slots
-res_valid         out  1        result valid
-res_ready         in   1        result taken
-res_jd            out  JD_W     descriptor of the job
-res_data          out  RES_W    result (``BPD_RES_*``)
-================  ===  =======  ===================================================
+============  ===  =====  ==============================================
+Signal        Dir  Width  Meaning
+============  ===  =====  ==============================================
+cb_wr_en      in   1      channel buffer word write into the spare half
+cb_wr_addr    in   6      word
+cb_wr_data    in   64     eight channel LLRs
+fd_wr_en      in   1      frozen descriptor write into the spare half
+fd_wr_data    in   FD_W   frozen descriptor
+ld_done       in   1      the spare half is complete
+ld_jd         in   JD_W   its job descriptor
+ld_ready      out  1      the spare half is free
+idle          out  1      no job decoding or loaded
+cancel_valid  in   1      end every loaded or running job of these slots
+cancel_occ    in   4      slots
+res_valid     out  1      result valid
+res_ready     in   1      result taken
+res_jd        out  JD_W   descriptor of the job
+res_data      out  RES_W  result (``BPD_RES_*``)
+============  ===  =====  ==============================================
 
 A core decodes its halves in load order and starts a loaded half as soon as
 the decode before it ends. A cancelled job ends with a result that has the
@@ -368,7 +368,9 @@ AL 8 (repetition)          1,282
 AL 16 (repetition)         1,282
 =========================  ======
 
-The next decode starts one cycle after the result register is loaded.
+The unit test ``bpd_core`` measures these figures in ``make test`` and fails
+above the specification's 1,600 cycles. The next decode starts one cycle after
+the result register is loaded.
 
 Cancel
 ~~~~~~
@@ -497,16 +499,16 @@ rate-matching mode) into the frozen descriptor that the core reads during the
 decode. It runs two walks side by side and writes the whole descriptor in one
 cycle at the end.
 
-================  ===  =======  ===================================================
-Signal            Dir  Width    Meaning
-================  ===  =======  ===================================================
-fe_start          in   1        pulse, start a job, taken only while fz_busy is low
-fe_jd             in   JD_W     the job's descriptor, held until fz_done
-fz_busy           out  1        from the cycle after fe_start to fz_done
-fd_wr_en          out  1        pulse, fd_wr_data holds the descriptor
-fd_wr_data        out  FD_W     frozen descriptor (``BPD_FD_*``)
-fz_done           out  1        pulse, in the cycle after fd_wr_en
-================  ===  =======  ===================================================
+==========  ===  =====  ===================================================
+Signal      Dir  Width  Meaning
+==========  ===  =====  ===================================================
+fe_start    in   1      pulse, start a job, taken only while fz_busy is low
+fe_jd       in   JD_W   the job's descriptor, held until fz_done
+fz_busy     out  1      from the cycle after fe_start to fz_done
+fd_wr_en    out  1      pulse, fd_wr_data holds the descriptor
+fd_wr_data  out  FD_W   frozen descriptor (``BPD_FD_*``)
+fz_done     out  1      pulse, in the cycle after fd_wr_en
+==========  ===  =====  ===================================================
 
 The first walk goes through the reliability sequence of the job's N, most
 reliable position first, eight entries a cycle. For each entry we look up the
@@ -907,3 +909,36 @@ detection record being loaded and a taken detection behind it (4 beats and
 one load cycle each), and four ABORTED records (2 beats and one load cycle
 each), about 40 cycles. The unit test measures 30 cycles for two aborts of
 two contexts over a full queue, within the specification's 96.
+
+Synthesis
+---------
+
+``make synth-bpd`` synthesizes the whole ``bpd_top`` for IHP SG13G2 at the
+slow corner (1.08 V, 125 °C) and 61.44 MHz with the SRAM macros of the CCE
+buffers. The flat run gives 851,107 cells, 131,511 registers and 14.24 mm²,
+with a worst setup slack of +1.10 ns (``s_axis_tuser`` into the malformed
+reason of bpd_ingest) and +0.91 ns by the layout estimate. Three paths were
+pipelined on the way there. The record events of bpd_post are registered, so
+``m_axis_tready`` no longer reaches the counter adders of bpd_regs in the same
+cycle (−2.92 ns before). bpd_post takes a result into a retire register
+before the duplicate compare (−1.94 ns with the units kept apart). bpd_regs
+registers the APB address in the setup phase, and bpd_rrc works out the
+buffer quads of a group one stage ahead of its read-modify-write.
+
+The area by unit comes from a run with the eight units kept as modules of
+their own, which gives 855,331 cells, 14.42 mm² and a worst slack of +0.45 ns
+(the APB read path, which the flat run optimizes across the unit boundary):
+
+=============  =========  ==========  ====================================
+Unit           Cells      Area (mm²)  Mostly
+=============  =========  ==========  ====================================
+bpd_core (×2)  366,353    5.65 each   LLR memories (8 paths × 511 LLRs),
+                                      channel buffers, frozen descriptors
+bpd_ingest     1,628      1.21        the six SRAM macros of the buffers
+bpd_rrc        30,629     0.48        the 512-LLR position buffer
+bpd_post       26,165     0.46        detection memory, record queue
+bpd_regs       27,934     0.44        contexts, snapshots, counters
+bpd_search     20,989     0.32        two job tables
+bpd_frozen     13,111     0.19        payload positions, taken flags
+bpd_seq        2,063      0.04
+=============  =========  ==========  ====================================

@@ -1,11 +1,18 @@
 # Beysehir-PBCH
 
-Beysehir-PBCH is an eight-context 5G NR PBCH decoder IP. It runs CRC-aided
+This repository holds two 5G NR receiver blocks for a multi-carrier scanner,
+each usable alone: an eight-context PBCH decoder (`bpb_top`, release 1.0) and
+a PDCCH blind-search decoder for DCI candidates (`bpd_top`, first version).
+Both run on one 61.44 MHz clock and target IHP SG13G2. The RTL is
+Verilog-2005 and the testbenches class-based SystemVerilog.
+
+## PBCH decoder
+
+The PBCH decoder serves eight contexts. It runs CRC-aided
 successive-cancellation list decoding (list size 1 to 8) of the PBCH polar
 code (N = 512, K = 56, E = 864), soft-combines up to four 20 ms periods under
 timing hypotheses, and recovers the MIB, the full SFN, the half-frame bit and
-the SSB index. It runs on one 61.44 MHz clock and targets IHP SG13G2. The RTL
-is Verilog-2005 and the testbench class-based SystemVerilog.
+the SSB index.
 
 This is release 1.0 (the VERSION register reads 0x0001_0000). Every feature of
 the specification is in, one whole instance is laid out and timed at both
@@ -30,7 +37,7 @@ under known issues below.
                                  descriptor   +-----------+
 ```
 
-## Features
+### Features
 
 - LLRs in on AXI4-Stream (48-bit beats of eight 6-bit LLRs, tuser with context
   and period tag), one 128-bit result record per job out on AXI4-Stream, APB4
@@ -56,40 +63,7 @@ are in [doc/design.rst](doc/design.rst), the review of the plan in
 [doc/verification.rst](doc/verification.rst). Software sees the block through
 [sw/bpb_regs.h](sw/bpb_regs.h).
 
-## Building and testing
-
-The continuous-integration entry is `.ci/run`, which installs what it uses and
-runs
-
-```
-make ci
-```
-
-That runs lint, elaboration, the formal proofs, the Python self test, the
-unit tests and a top-level smoke test in the team simulator, coverage, and the
-mutants, side by side, and ends with a line `N passed, M failed`. The unit and
-top-level tests run once, from the coverage build with assertions on, so each
-run counts as a test and adds to coverage. Other targets:
-
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make test` | unit and top-level tests |
-| `make elab` | the synthesis tool's lint for latches, loops, undriven and multiply driven nets |
-| `make synth` | full-size synthesis for IHP SG13G2 at the slow corner with the SRAM macros |
-| `make bler`, `make gain`, `make gain-rtl` | the error-rate targets (outside CI) |
-| `make retarget-full` | the retargeting loss over 10,000 jobs (outside CI) |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points |
-| `make formal` | the SymbiYosys proofs |
-| `make mutants` | the one-line RTL mutants of the mutant table |
-| `make pnr` | synthesis, place and route of one whole instance, and the layout check (release check, outside CI) |
-| `make gate` | equivalence of the synthesized and routed netlists, a top-level test on the synthesized netlist, and its reset from unknown values (release check, outside CI) |
-
-The tools and their versions, and which tool runs each step, are in
-[tools/README.rst](tools/README.rst). The scripts need py3gpp 0.6.0 and NumPy
-from PyPI.
-
-## Measured results
+### Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -116,7 +90,7 @@ figures are from one run of `make pnr` on the whole instance (not at reduced
 sizes or unit by unit), timed with the parasitics extracted from the routed
 design. The run took 32 minutes on four cores, 3 of them in synthesis.
 
-## Known issues
+### Known issues
 
 These are open. Each has its reason, and `dv/known_issues.txt` lists any test
 that fails today without failing CI (it is empty at present).
@@ -170,3 +144,154 @@ that fails today without failing CI (it is empty at present).
   records without a metric, so `known_unfrozen` cannot tell a bit checked on
   the payload from one wrongly frozen by those records alone. Only its control
   job's DECODED record, compared bit for bit, would show a wrong freeze.
+
+## PDCCH decoder
+
+The PDCCH decoder takes the soft bits of one CORESET monitoring occasion at a
+time, works out the candidates of its search-space sets by the hashing of
+TS 38.213 section 10.1, and runs one CRC-aided SC list decode for every
+(candidate, DCI size) pair on two decoder cores, checking the CRC against the
+RNTIs that firmware listed. Every DCI found leaves as a detection record, and
+every accepted occasion ends in exactly one occasion record. It shares no port
+or register with the PBCH decoder, and instantiates the PBCH decoder's Gold
+generator and 16-to-L sorter unchanged.
+
+This is the first version. Every feature of its specification is in RTL and
+exercised at the top level, and the figures below are measured. Coverage,
+formal proofs, layout and the release of this block are later work.
+
+```
+              APB4                                               irq
+               |                                                  ^
+          +----------+   snapshots, abort, counters          +----------+
+          | bpd_regs |<------------------------------------->|          |
+          +----------+                                       |          |
+               ^ slots                                       |          |
+   s_axis +------------+ start +------------+ jobs +---------+          |
+   ------>| bpd_ingest |------>| bpd_search |----->| bpd_seq |          |
+   LLRs   | CCE buffers|       +------------+      +---------+          |
+          +------------+                              | start          |
+               | beats   +------------+               v                 |
+               +-------->|  bpd_rrc   |--+    +------------+            |
+                         +------------+  +--->| bpd_core 0 |--+         |
+                         +------------+  +--->| bpd_core 1 |--+-------->| bpd_post |--> m_axis
+                         | bpd_frozen |--+    +------------+            +----------+   records
+                         +------------+
+```
+
+### Features
+
+- Soft bits in on AXI4-Stream (72-bit beats of twelve 6-bit LLRs, tuser with
+  context, slot number and occasion tag, one occasion of 9 · N_CCE beats),
+  records out on a 64-bit AXI4-Stream (four-beat detection record, two-beat
+  occasion record), APB4 configuration, level interrupt.
+- Eight contexts, each one CORESET of one cell, with a shadow and an active
+  configuration: n_ID, UE RNTI, N_CCE 1 to 135, CORESET index mod 3, list
+  size 1 to 8, four DCI sizes of 12 to 140 bits, four RNTIs with enables and
+  two search-space sets (common or UE-specific, M_L for AL 1 to 16, size and
+  RNTI masks, scrambling with the UE RNTI). A commit is checked at its write
+  and bumps a 4-bit generation carried by every occasion and record.
+- Candidates by the TS 38.213 hashing, with Y by multiply-mod steps and the
+  divisions by shift and subtract. Jobs run AL 16 first, a pair with K > E is
+  skipped, and a pair that repeats an earlier job's CCE, AL, scrambling and
+  size is merged into it, up to 64 jobs per occasion.
+- The receive chain of TS 38.212 sections 7.3 and 5.3 to 5.4 for N = 128, 256
+  and 512: descrambling, repetition combining, depuncturing, deshortening,
+  sub-block deinterleaving, and per job the pre-frozen set, the information
+  set and the input interleaver.
+- Two CA-SCL cores with list size 1 to 8, 16 min-sum lanes per path, per-path
+  level pointers with lazy copy, rate-0 node skipping, a CRC syndrome per path
+  and the RNTI test. Channel buffer and frozen set are ping-pong, so a core
+  starts its next decode as soon as one ends.
+- Retire in job order, duplicate suppression, at most 16 detections per
+  occasion with the overflow counted, and one COMPLETE, ABORTED or MALFORMED
+  occasion record for every accepted occasion. An abort ends one context's
+  occasions while the others keep decoding.
+
+The ports, registers, records and every numeric rule are in
+[doc/bpd_interface.rst](doc/bpd_interface.rst), the units in
+[doc/bpd_design.rst](doc/bpd_design.rst) and the verification in
+[doc/bpd_verification.rst](doc/bpd_verification.rst). Software sees the block
+through [sw/bpd_regs.h](sw/bpd_regs.h).
+
+### Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cycles per decode of one core, A = 140 (K = 164), N = 512, L = 8 | at most 1,600 | 1,254 at AL 4, 1,282 at AL 8 and AL 16 | `make test` (unit test `bpd_core`) |
+| Cycles per blind decode, back-to-back occasions of 36 decodes at A = 140, N = 512, L = 8, 10 % random record backpressure | at most 853 (72 per ms) | 634.8 over 180 decodes | `make test` (top-level test `throughput`) |
+| Occasion record after the last beat, one such occasion every 30,720 cycles | at most 30,720 cycles | 23,441 cycles at worst | `make test` (top-level test `latency`) |
+| Last ABORTED record after the CMD write, `m_axis_tready` high | at most 96 cycles | 19 cycles at worst (`abort_queue`: a full record queue in front, both cores busy) | `make test` (top-level tests `abort`, `abort_queue` and the others that abort) |
+| Throughput loss of the other contexts, one context retargeted every 50 occasions, 150 occasions per run | at most 2 % | 0.00 % (140,789 cycles with and without), no occasion lost | `make test` (top-level test `retarget`) |
+| The same over 1,000 occasions per run | at most 2 % | 0.00 % (936,392 cycles with and without), no occasion lost | `make bpd-retarget-full` |
+| Throughput loss of the other contexts with an abort every 50 occasions | at most 2 % | none (−0.53 %, the aborted context's freed decodes speed the others up) | `make test` (top-level test `abort_loss`) |
+| Delay of the other contexts' records by aborts and retargets, against the same traffic without them | at most one blind decode | 0 cycles, against 1,388 cycles of one blind decode at the ports | `make test` (top-level tests `abort_stall`, `retarget_stall`) |
+| Missed detection, L = 8, A = 40, QPSK over AWGN, Es/N0 at 10 % against a floating-point CA-SCL model, 2,000 blocks per point, 0.25 dB grid, soft bits at an rms of 6 steps | within 0.25 dB | AL 1 (shortened): 2.14 dB against 2.12 dB, +0.02 dB. AL 4 (punctured): −5.27 dB against −5.29 dB, +0.02 dB. AL 16 (repeated): −11.17 dB against −11.27 dB, +0.11 dB. Run on the RTL, every result equal to the bit-exact model | `make bpd-md` |
+| False detection, noise-only occasions, four RNTIs, L = 8 | at most 1 in 100,000 blind decodes | 0 in 100,004, run on the RTL | `make bpd-fd` |
+| Synthesis of `bpd_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 851,107 cells, 131,511 registers, 14.24 mm², worst setup slack +1.10 ns (+0.91 ns by the layout estimate) | `make synth-bpd` |
+| Mutants | every one killed, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived | `make mutants` |
+
+### Known issues
+
+- The missed-detection figure holds for soft bits normalized to an rms of 6
+  steps, as an automatic gain control upstream would keep them. With the
+  transmit chain's fixed amplitude of 16 steps (`bpd_rate.py md --rms 0`), AL
+  1 is still within 0.01 dB, but AL 4 misses by 1.40 dB and AL 16 does not
+  reach 10 % inside the grid, because the 6-bit input clips at low Es/N0. The
+  specification does not state the input level the block expects.
+- Coverage, formal proofs, layout and the release checks of the PDCCH decoder
+  have not been run. `make coverage`, `make formal`, `make pnr` and `make
+  gate` cover the PBCH decoder only.
+- 851,107 cells, 131,511 registers, 14.24 mm², worst setup slack +1.10 ns (+0.91 ns by the layout estimate)ISSUE
+- The retargeting test runs 150 occasions per run in CI. The requirements'
+  count for the PBCH block was 10,000 jobs, and `make bpd-retarget-full` runs
+  1,000 occasions per run.
+- The team simulator runs the PDCCH unit tests and the top-level test `smoke`.
+  The other top-level tests run in Verilator only.
+- The cycle at which an ABORTED record takes its counts depends on timing, so
+  the testbench accepts the counts of any point of the search and any prefix
+  of the retired jobs, as the specification allows.
+- Of the 30 mutants, M52 is waived: it changes a branch of `bpd_list` that is
+  taken only for a payload position at or above K, which bpd_frozen never
+  writes, and a proof at the level of the module cannot assume that. M35, M55
+  and M60 survive their tests and are proved equivalent by eqy on every run.
+
+## Building and testing
+
+The continuous-integration entry is `.ci/run`, which installs what it uses and
+runs
+
+```
+make ci
+```
+
+That runs, side by side, for the PBCH decoder lint, elaboration, the formal
+proofs, the Python self test, the unit tests and a top-level smoke test in the
+team simulator, coverage (whose runs are the unit and top-level tests) and the
+mutants, and for the PDCCH decoder lint, elaboration, the Python self test,
+the unit and top-level tests in Verilator, the unit tests and a top-level
+smoke test in the team simulator, and its mutants. It ends with a line
+`N passed, M failed`. Other targets:
+
+| Target | What it does |
+|---|---|
+| `make lint`, `make lint-bpd` | Verilator `-Wall` and slang on the shipped build of each block |
+| `make test` | unit and top-level tests of both blocks |
+| `make test-bpd` | unit and top-level tests of the PDCCH decoder |
+| `make elab`, `make elab-bpd` | the synthesis tool's lint for latches, loops, undriven and multiply driven nets |
+| `make synth`, `make synth-bpd` | full-size synthesis for IHP SG13G2 at the slow corner with the SRAM macros |
+| `make bler`, `make gain`, `make gain-rtl` | the PBCH error-rate targets (outside CI) |
+| `make bpd-md`, `make bpd-fd` | the PDCCH missed and false detection targets (outside CI) |
+| `make retarget-full`, `make bpd-retarget-full` | the long retargeting runs (outside CI) |
+| `make coverage` | line and branch coverage of the PBCH RTL and its test plan's cover points |
+| `make formal` | the SymbiYosys proofs of the PBCH decoder |
+| `make mutants` | the one-line RTL mutants of the mutant table, both blocks |
+| `make pnr` | synthesis, place and route of one whole PBCH instance, and the layout check (release check, outside CI) |
+| `make gate` | equivalence of the PBCH synthesized and routed netlists, a top-level test on the synthesized netlist, and its reset from unknown values (release check, outside CI) |
+
+The tools and their versions, and which tool runs each step, are in
+[tools/README.rst](tools/README.rst). The scripts need py3gpp 0.6.0 and NumPy
+from PyPI. Tests that fail today without failing CI are listed in
+`dv/known_issues.txt` (it is empty at present).
+
+CI_TIMES
