@@ -223,7 +223,7 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
 | Occasion record after the last beat, one such occasion every 30,720 cycles | at most 30,720 cycles | 23,441 cycles at worst | `make test` (top-level test `latency`) |
 | Last ABORTED record after the CMD write, `m_axis_tready` high | at most 96 cycles | 19 cycles at worst (`abort_queue`: a full record queue in front, both cores busy) | `make test` (top-level tests `abort`, `abort_queue` and the others that abort) |
 | Throughput loss of the other contexts, one context retargeted every 50 occasions, 150 occasions per run | at most 2 % | 0.00 % (140,789 cycles with and without), no occasion lost | `make test` (top-level test `retarget`) |
-| The same over 1,000 occasions per run | at most 2 % | 0.00 % (936,392 cycles with and without), no occasion lost | `make bpd-retarget-full` |
+| The same over 1,000 occasions per run | at most 2 % | 0.00 % (936,394 cycles without and 936,395 with), no occasion lost | `make bpd-retarget-full` |
 | Throughput loss of the other contexts with an abort every 50 occasions | at most 2 % | none (−0.53 %, the aborted context's freed decodes speed the others up) | `make test` (top-level test `abort_loss`) |
 | Delay of the other contexts' records by aborts and retargets, against the same traffic without them | at most one blind decode | 0 cycles, against 1,388 cycles of one blind decode at the ports | `make test` (top-level tests `abort_stall`, `retarget_stall`) |
 | Missed detection, L = 8, A = 40, QPSK over AWGN, Es/N0 at 10 % against a floating-point CA-SCL model, 2,000 blocks per point, 0.25 dB grid, soft bits at an rms of 6 steps | within 0.25 dB | AL 1 (shortened): 2.14 dB against 2.12 dB, +0.02 dB. AL 4 (punctured): −5.27 dB against −5.29 dB, +0.02 dB. AL 16 (repeated): −11.17 dB against −11.27 dB, +0.11 dB. Run on the RTL, every result equal to the bit-exact model | `make bpd-md` |
