@@ -220,12 +220,12 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
 |---|---|---|---|
 | Cycles per decode of one core, A = 140 (K = 164), N = 512, L = 8 | at most 1,600 | 1,254 at AL 4, 1,282 at AL 8 and AL 16 | `make test` (unit test `bpd_core`) |
 | Cycles per blind decode, back-to-back occasions of 36 decodes at A = 140, N = 512, L = 8, 10 % random record backpressure | at most 853 (72 per ms) | 634.8 over 180 decodes | `make test` (top-level test `throughput`) |
-| Occasion record after the last beat, one such occasion every 30,720 cycles | at most 30,720 cycles | 23,441 cycles at worst | `make test` (top-level test `latency`) |
-| Last ABORTED record after the CMD write, `m_axis_tready` high | at most 96 cycles | 19 cycles at worst (`abort_queue`: a full record queue in front, both cores busy) | `make test` (top-level tests `abort`, `abort_queue` and the others that abort) |
-| Throughput loss of the other contexts, one context retargeted every 50 occasions, 150 occasions per run | at most 2 % | 0.00 % (140,789 cycles with and without), no occasion lost | `make test` (top-level test `retarget`) |
+| Occasion record after the last beat, one such occasion every 30,720 cycles | at most 30,720 cycles | 23,442 cycles at worst | `make test` (top-level test `latency`) |
+| Last ABORTED record after the CMD write, `m_axis_tready` high | at most 96 cycles | 23 cycles at worst (`abort_queue`: a full record queue in front, both cores busy) | `make test` (top-level tests `abort`, `abort_queue` and the others that abort) |
+| Throughput loss of the other contexts, one context retargeted every 50 occasions, 150 occasions per run | at most 2 % | 0.00 % (140,790 cycles with and without), no occasion lost | `make test` (top-level test `retarget`) |
 | The same over 1,000 occasions per run | at most 2 % | 0.00 % (936,394 cycles without and 936,395 with), no occasion lost | `make bpd-retarget-full` |
 | Throughput loss of the other contexts with an abort every 50 occasions | at most 2 % | none (−0.53 %, the aborted context's freed decodes speed the others up) | `make test` (top-level test `abort_loss`) |
-| Delay of the other contexts' records by aborts and retargets, against the same traffic without them | at most one blind decode | 0 cycles, against 1,388 cycles of one blind decode at the ports | `make test` (top-level tests `abort_stall`, `retarget_stall`) |
+| Delay of the other contexts' records by aborts and retargets, against the same traffic without them | at most one blind decode | 0 cycles, against 1,389 cycles of one blind decode at the ports | `make test` (top-level tests `abort_stall`, `retarget_stall`) |
 | Missed detection, L = 8, A = 40, QPSK over AWGN, Es/N0 at 10 % against a floating-point CA-SCL model, 2,000 blocks per point, 0.25 dB grid, soft bits at an rms of 6 steps | within 0.25 dB | AL 1 (shortened): 2.14 dB against 2.12 dB, +0.02 dB. AL 4 (punctured): −5.27 dB against −5.29 dB, +0.02 dB. AL 16 (repeated): −11.17 dB against −11.27 dB, +0.11 dB. Run on the RTL, every result equal to the bit-exact model | `make bpd-md` |
 | False detection, noise-only occasions, four RNTIs, L = 8 | at most 1 in 100,000 blind decodes | 0 in 100,004, run on the RTL | `make bpd-fd` |
 | Synthesis of `bpd_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 851,107 cells, 131,511 registers, 14.24 mm², worst setup slack +1.10 ns (+0.91 ns by the layout estimate) | `make synth-bpd` |
