@@ -38,6 +38,7 @@ module bpd_list (
     input  wire                                 sel_ack
 );
 
+  // The list reads only the CRC tables of the shared file.
   /* verilator lint_off UNUSEDPARAM */
   `include "bpd_tables.vh"
   /* verilator lint_on UNUSEDPARAM */

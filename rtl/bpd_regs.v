@@ -96,6 +96,7 @@ module bpd_regs (
 
   wire [`BPD_ADDR_W-1:0] word_addr = {addr_reg, 2'b00};
   wire in_ctx_space = (word_addr >= `BPD_REG_CTX_BASE) && (word_addr < CTX_END);
+  // Bits 11:10 of the offset are zero inside the context space.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BPD_ADDR_W-1:0] ctx_rel = word_addr - `BPD_REG_CTX_BASE;
   /* verilator lint_on UNUSEDSIGNAL */
