@@ -2,7 +2,7 @@ PDCCH decoder verification
 ==========================
 
 The PDCCH decoder is checked against one transaction-level model written from
-the interface specification alone, by verifiers who did not read the RTL.
+the interface specification alone, without reading the RTL.
 Where the model and the RTL disagreed, the specification decided which was
 fixed. Expected values come from the model, the Python transmit chain or the
 testbench's own reading of the specification, never from the design. Every
@@ -272,3 +272,12 @@ script (half in control logic), are deliberate test bugs in
 and runs the unit test of its unit. A survivor that is equivalent to the
 original is proved so again by eqy on every run, and a waived row carries its
 reason in the table.
+
+CI
+--
+
+CI runs the PDCCH decoder's lint, elaboration, Python self test, unit and
+top-level tests, its simulator runs and its mutants beside the PBCH block's
+checks. Coverage, formal proofs and layout of the PDCCH decoder are not part
+of it yet. The run times of the whole CI are in the README.
+

@@ -294,4 +294,10 @@ The tools and their versions, and which tool runs each step, are in
 from PyPI. Tests that fail today without failing CI are listed in
 `dv/known_issues.txt` (it is empty at present).
 
-CI_TIMES
+`.ci/run` from a clean clone with an empty HOME ended `169 passed, 0 failed`
+in 13.8 minutes on all eight cores of the build machine, for both blocks
+together. Pinned to six cores while another run used the other two, it took
+18.2 minutes. Pinned to two cores it took 58.3 minutes, on the tree before the
+last two changes to `bpd_rrc` and the sequencer's unit test (that run ended
+`168 passed, 1 failed`, the sequencer's unit test in the team simulator, whose
+testbench race was fixed afterwards).
