@@ -238,14 +238,16 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
   transmit chain's fixed amplitude of 16 steps (`bpd_rate.py md --rms 0`), AL
   1 is still within 0.01 dB, but AL 4 misses by 1.40 dB and AL 16 does not
   reach 10 % inside the grid, because the 6-bit input clips at low Es/N0. The
-  specification does not state the input level the block expects.
+  interface specification states the level that the figures assume.
 - Coverage, formal proofs, layout and the release checks of the PDCCH decoder
   have not been run. `make coverage`, `make formal`, `make pnr` and `make
   gate` cover the PBCH decoder only.
-- 851,107 cells, 131,511 registers, 14.24 mm², worst setup slack +1.10 ns (+0.91 ns by the layout estimate)ISSUE
-- The retargeting test runs 150 occasions per run in CI. The requirements'
-  count for the PBCH block was 10,000 jobs, and `make bpd-retarget-full` runs
-  1,000 occasions per run.
+- The margin of synthesis is about 1 ns at the slow corner (+1.10 ns, +0.91 ns
+  by the layout estimate), against +2.65 ns for the PBCH decoder, and no
+  layout has been tried. Synthesis keeps 284 register bits at a constant, and
+  they have not been reviewed one by one.
+- CI runs the retargeting test with 150 occasions per run, and `make
+  bpd-retarget-full` (outside CI) with 1,000.
 - The team simulator runs the PDCCH unit tests and the top-level test `smoke`.
   The other top-level tests run in Verilator only.
 - The cycle at which an ABORTED record takes its counts depends on timing, so
