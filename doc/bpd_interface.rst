@@ -114,7 +114,7 @@ Global registers
 Offset   Name          Access  Contents
 =======  ============  ======  =================================================
 0x000    ID            RO      0x4250_4443
-0x004    VERSION       RO      0x0000_0100
+0x004    VERSION       RO      0x0001_0000
 0x008    IRQ_STATUS    RW1C    interrupt status, bits below
 0x00C    IRQ_ENABLE    RW      interrupt enable, same bits
 0x010    COMMIT_ERR    RW1C    bit c is set by a refused commit of context c

@@ -195,7 +195,7 @@
 `define BPD_CTX_ACTIVE       7'h40
 
 `define BPD_ID_VALUE         32'h4250_4443
-`define BPD_VERSION_VALUE    32'h0000_0100
+`define BPD_VERSION_VALUE    32'h0001_0000
 
 // CFG register fields
 `define BPD_CFG_ENABLE       0
