@@ -349,7 +349,7 @@ class RegsModel;
     value = '0;
     case (kind)
       REG_ID: value = 32'h4250_4443;
-      REG_VERSION: value = 32'h0000_0100;
+      REG_VERSION: value = 32'h0001_0000;
       REG_IRQ_STATUS: value = 32'(irq_status);
       REG_IRQ_ENABLE: value = 32'(irq_enable);
       REG_COMMIT_ERR: value = 32'(commit_err);
@@ -942,7 +942,7 @@ module tb_bpd_regs;
   task automatic test_reset_values();
     begin_test("reset_values");
     apb.read_expect(`BPD_REG_ID, 32'h4250_4443, "ID");
-    apb.read_expect(`BPD_REG_VERSION, 32'h0000_0100, "VERSION");
+    apb.read_expect(`BPD_REG_VERSION, 32'h0001_0000, "VERSION");
     apb.read_expect(`BPD_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
     apb.read_expect(`BPD_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
     apb.read_expect(`BPD_REG_COMMIT_ERR, 32'h0, "COMMIT_ERR");
