@@ -71,8 +71,12 @@ module bpd_frozen (
   wire [`BPD_MODE_W-1:0] jd_mode = fe_jd[`BPD_JD_MODE];
 
   // Code length and the pre-freeze limits of the job
+  // N is a multiple of 128, and the four low bits of the last group are
+  // always ones.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [N_W:0] jd_n;
   reg [GROUP_W-1:0] jd_last_group;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     case (jd_ncode)
@@ -93,14 +97,15 @@ module bpd_frozen (
 
   // Puncturing freezes J(n) for n < N - E and the positions below
   // 3N/4 - floor(E/2). Shortening freezes J(n) for n >= E. Both limits are
-  // taken mod 512, which is exact because E < N in these modes.
-  wire [N_W-1:0] puncture_count = jd_n[N_W-1:0] - jd_e[N_W-1:0];
-  wire [N_W-1:0] low_count = jd_n[N_W-1:0] - jd_n[N_W:2] - jd_e[N_W:1];
+  // taken mod 512, which is exact because E < N in these modes. E is a
+  // multiple of 108, so the limits of J(n) are multiples of four and the low
+  // limit is even; only their upper bits are kept.
+  wire [N_W-1:2] puncture_count = jd_n[N_W-1:2] - jd_e[N_W-1:2];
+  wire [N_W-1:1] low_count = jd_n[N_W-1:1] - jd_n[N_W:3] - jd_e[N_W:2];
 
   // Control
   reg [1:0] state_reg;
   reg [CYCLE_W-1:0] cycle_reg;
-  reg [CYCLE_W-1:0] last_cycle_reg;
   reg walk_valid_reg;
   reg il_valid_reg;
   reg [K_W:0] room_reg;
@@ -109,11 +114,12 @@ module bpd_frozen (
   // Job parameters
   reg [`BPD_NCODE_W-1:0] ncode_reg;
   reg [K_W-1:0] k_reg;
-  reg [GROUP_W-1:0] last_group_reg;
+  // The last group is N / 8 - 1, whose four low bits are ones.
+  reg [GROUP_W-1:4] last_group_reg;
   reg puncture_reg;
   reg shorten_reg;
-  reg [N_W-1:0] limit_reg;
-  reg [N_W-1:0] low_reg;
+  reg [N_W-1:2] limit_reg;
+  reg [N_W-1:1] low_reg;
   reg [K_W-1:0] il_base_reg;
 
   // Pipeline and results
@@ -127,7 +133,7 @@ module bpd_frozen (
   wire start = fe_start && state_reg == ST_IDLE;
   wire running = state_reg == ST_RUN;
   wire [GROUP_W-1:0] walk_group = cycle_reg[GROUP_W-1:0];
-  wire walk_active = running && cycle_reg <= {1'b0, last_group_reg};
+  wire walk_active = running && cycle_reg <= {1'b0, last_group_reg, 4'hF};
   wire il_active = running && cycle_reg <= IL_LAST_CYCLE;
   wire [GROUP_W-1:0] il_chunk = cycle_reg[GROUP_W-1:0];
 
@@ -156,8 +162,9 @@ module bpd_frozen (
           sub_position = {BPD_SUBBLOCK_INV[SUB_W*position[8:4]+:SUB_W], position[3:0]};
         end
       endcase
-      pre_frozen = (puncture_reg && (sub_position < limit_reg || position < low_reg)) ||
-          (shorten_reg && sub_position >= limit_reg);
+      pre_frozen = (puncture_reg &&
+          (sub_position < {limit_reg, 2'b00} || position < {low_reg, 1'b0})) ||
+          (shorten_reg && sub_position >= {limit_reg, 2'b00});
       eligible[j] = !pre_frozen;
     end
   end
@@ -202,7 +209,6 @@ module bpd_frozen (
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       cycle_reg <= {CYCLE_W{1'b0}};
-      last_cycle_reg <= {CYCLE_W{1'b0}};
       walk_valid_reg <= 1'b0;
       il_valid_reg <= 1'b0;
       room_reg <= {(K_W + 1) {1'b0}};
@@ -215,16 +221,14 @@ module bpd_frozen (
           if (fe_start) begin
             state_reg <= ST_RUN;
             cycle_reg <= {CYCLE_W{1'b0}};
-            // The last stage-2 cycle follows the longer of the two walks.
-            last_cycle_reg <= (jd_last_group > IL_LAST_CYCLE[GROUP_W-1:0] ?
-                {1'b0, jd_last_group} : IL_LAST_CYCLE) + 1'b1;
             room_reg <= {1'b0, jd_k};
             pos_count_reg <= {K_W{1'b0}};
           end
         end
         ST_RUN: begin
           cycle_reg <= cycle_reg + 1'b1;
-          if (cycle_reg == last_cycle_reg) begin
+          // The last stage-2 cycle follows the longer of the two walks.
+          if (!walk_active && !il_active) begin
             state_reg <= ST_WRITE;
           end
         end
@@ -245,10 +249,10 @@ module bpd_frozen (
     if (start) begin
       ncode_reg <= jd_ncode;
       k_reg <= jd_k;
-      last_group_reg <= jd_last_group;
+      last_group_reg <= jd_last_group[GROUP_W-1:4];
       puncture_reg <= jd_mode == `BPD_MODE_PUNCTURE;
       shorten_reg <= jd_mode == `BPD_MODE_SHORTEN;
-      limit_reg <= jd_mode == `BPD_MODE_PUNCTURE ? puncture_count : jd_e[N_W-1:0];
+      limit_reg <= jd_mode == `BPD_MODE_PUNCTURE ? puncture_count : jd_e[N_W-1:2];
       low_reg <= low_count;
       il_base_reg <= K_MAX_VALUE - jd_k;
     end

@@ -64,12 +64,16 @@ module bpd_ingest (
   localparam FLAG_EARLY = 3;
   localparam FLAG_LATE = 4;
 
+  // An early end is only seen on the last beat, which closes the occasion,
+  // so its flag is never stored. flags_reg holds the others in code order.
+  localparam STORED = REASONS - 1;
+
   integer                    clamp_llr;
 
   // Framing state
   reg                        in_occ_reg;
   reg                        aborted_reg;
-  reg     [     REASONS-1:0] flags_reg;
+  reg     [      STORED-1:0] flags_reg;
   reg     [      BEAT_W-1:0] beat_reg;
   reg     [      BEAT_W-1:0] last_index_reg;
   reg     [`BPD_TUSER_W-1:0] tuser_reg;
@@ -113,7 +117,8 @@ module bpd_ingest (
     beat_flags[FLAG_TUSER] = in_occ_reg & (s_axis_tuser != tuser_reg);
     beat_flags[FLAG_EARLY] = s_axis_tlast & (beat_index < last_index);
     beat_flags[FLAG_LATE] = ~s_axis_tlast & (beat_index == last_index);
-    flags_now = (in_occ_reg ? flags_reg : {REASONS{1'b0}}) | beat_flags;
+    flags_now = (in_occ_reg ? {flags_reg[STORED-1:FLAG_EARLY], 1'b0, flags_reg[FLAG_EARLY-1:0]} :
+        {REASONS{1'b0}}) | beat_flags;
   end
 
   // Lowest code wins
@@ -130,7 +135,7 @@ module bpd_ingest (
     if (!rst_n) begin
       in_occ_reg     <= 1'b0;
       aborted_reg    <= 1'b0;
-      flags_reg      <= {REASONS{1'b0}};
+      flags_reg      <= {STORED{1'b0}};
       beat_reg       <= {BEAT_W{1'b0}};
       last_index_reg <= {BEAT_W{1'b0}};
       tuser_reg      <= {`BPD_TUSER_W{1'b0}};
@@ -147,11 +152,11 @@ module bpd_ingest (
       if (last_beat) begin
         in_occ_reg  <= 1'b0;
         aborted_reg <= 1'b0;
-        flags_reg   <= {REASONS{1'b0}};
+        flags_reg   <= {STORED{1'b0}};
       end else if (beat_fire) begin
         in_occ_reg  <= 1'b1;
         aborted_reg <= aborted_now;
-        flags_reg   <= flags_now;
+        flags_reg   <= {flags_now[REASONS-1:FLAG_EARLY+1], flags_now[FLAG_EARLY-1:0]};
       end else if (in_occ_reg) begin
         aborted_reg <= aborted_now;
       end

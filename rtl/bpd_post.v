@@ -71,6 +71,12 @@ module bpd_post (
   localparam [2:0] DET_BEATS = `BPD_DET_BEATS;
   localparam [2:0] OCC_BEATS = `BPD_OCC_BEATS;
 
+  // The detection record has reserved bits between its payload and its RNTI,
+  // which the serializer does not store. The occasion record lies below them.
+  localparam GAP_LSB = `BPD_DET_PAYLOAD_LSB + PAY_W;
+  localparam GAP_W = `BPD_DET_W - `BPD_RNTI_W - GAP_LSB;
+  localparam SER_W = `BPD_DET_W - GAP_W;
+
   integer s;
   integer k;
   integer c;
@@ -105,7 +111,7 @@ module bpd_post (
   reg [KEY_W-1:0] memory_reg[0:`BPD_DET_MAX-1];
 
   // Record being passed into the queue
-  reg [`BPD_DET_W-1:0] ser_data_reg;
+  reg [SER_W-1:0] ser_data_reg;
   reg [2:0] ser_left_reg;
   reg [SIDE_W-1:0] ser_side_reg;
 
@@ -462,21 +468,39 @@ module bpd_post (
     if (emit) memory_reg[head_detections[3:0]] <= res_key;
   end
 
-  // Record into the queue, one beat a cycle
+  // Record into the queue, one beat a cycle. The serializer holds the record
+  // without its reserved gap, which reads as zero.
   wire ser_push = !ser_free;
   wire ser_step = ser_push && !queue_full;
 
+  function [SER_W-1:0] ser_fields;
+    // The reserved gap of a record is dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`BPD_DET_W-1:0] full;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      ser_fields = {full[`BPD_DET_W-1:GAP_LSB+GAP_W], full[GAP_LSB-1:0]};
+    end
+  endfunction
+
+  function [`BPD_DET_W-1:0] ser_record;
+    input [SER_W-1:0] fields;
+    begin
+      ser_record = {fields[SER_W-1:GAP_LSB], {GAP_W{1'b0}}, fields[GAP_LSB-1:0]};
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ser_data_reg <= {`BPD_DET_W{1'b0}};
+      ser_data_reg <= {SER_W{1'b0}};
       ser_left_reg <= 3'd0;
       ser_side_reg <= {SIDE_W{1'b0}};
     end else if (load) begin
-      ser_data_reg <= record;
+      ser_data_reg <= ser_fields(record);
       ser_left_reg <= occ_load ? OCC_BEATS : DET_BEATS;
       ser_side_reg <= {abort_last, rec_status, rec_slot, occ_load};
     end else if (ser_step) begin
-      ser_data_reg <= ser_data_reg >> BEAT_W;
+      ser_data_reg <= ser_fields(ser_record(ser_data_reg) >> BEAT_W);
       ser_left_reg <= ser_left_reg - 3'd1;
     end
   end

@@ -46,12 +46,12 @@ module bpd_regs_ctx (
   localparam [4:0] IDX_STATUS = STATUS_OFFSET[6:2];
   localparam [4:0] IDX_ACTIVE = ACTIVE_OFFSET[6:2];
 
-  // Implemented bits of each word
-  localparam [31:0] CFG_MASK = 32'h0000_FFF7;
-  localparam [31:0] RNTI_EN_MASK = 32'h0000_000F;
-  localparam [31:0] SET_MASK = 32'h0000_0FF7;
-  localparam [31:0] SET_M_MASK = 32'h000F_FFFF;
-  localparam [31:0] FULL_MASK = 32'hFFFF_FFFF;
+  // Stored fields of each word, packed from bit 0 up. The other bits of a
+  // word have no register; they read as zero and ignore writes.
+  localparam CFG_W = 1 + `BPD_CORESET_W + `BPD_LSIZE_W + `BPD_NCCE_W;
+  localparam RNTI_EN_W = `BPD_NUM_RNTI;
+  localparam SETR_W = 3 + `BPD_NUM_SIZES + `BPD_NUM_RNTI;
+  localparam SET_M_W = `BPD_NUM_AL * `BPD_ML_W;
 
   localparam [`BPD_E_W-1:0] E_PER_CCE = `BPD_E_PER_CCE;
   localparam [`BPD_E_W-1:0] CRC_BITS = `BPD_CRC_W;
@@ -62,16 +62,70 @@ module bpd_regs_ctx (
   integer level;
   integer size;
   genvar set_gen;
+  genvar word_gen;
 
-  function [31:0] word_mask;
+  function integer fields_width;
     input integer word_index;
     begin
       case (word_index)
-        IDX_CFG: word_mask = CFG_MASK;
-        IDX_RNTI_EN: word_mask = RNTI_EN_MASK;
-        IDX_SET0, IDX_SET1: word_mask = SET_MASK;
-        IDX_SET0_M, IDX_SET1_M: word_mask = SET_M_MASK;
-        default: word_mask = FULL_MASK;
+        IDX_CFG: fields_width = CFG_W;
+        IDX_RNTI_EN: fields_width = RNTI_EN_W;
+        IDX_SET0, IDX_SET1: fields_width = SETR_W;
+        IDX_SET0_M, IDX_SET1_M: fields_width = SET_M_W;
+        default: fields_width = 32;
+      endcase
+    end
+  endfunction
+
+  // Fields of a register word, and back
+  function [31:0] word_fields;
+    input integer word_index;
+    input [31:0] word;
+    begin
+      word_fields = 32'd0;
+      case (word_index)
+        IDX_CFG: begin
+          word_fields[CFG_W-1:0] = {
+            word[`BPD_CFG_NCCE], word[`BPD_CFG_LSIZE], word[`BPD_CFG_CORESET], word[`BPD_CFG_ENABLE]
+          };
+        end
+        IDX_RNTI_EN: word_fields[RNTI_EN_W-1:0] = word[RNTI_EN_W-1:0];
+        IDX_SET0, IDX_SET1: begin
+          word_fields[SETR_W-1:0] = {
+            word[`BPD_SETR_RNTI_MASK],
+            word[`BPD_SETR_SIZE_MASK],
+            word[`BPD_SETR_SCRAMBLE],
+            word[`BPD_SETR_UE],
+            word[`BPD_SETR_ENABLE]
+          };
+        end
+        IDX_SET0_M, IDX_SET1_M: word_fields[SET_M_W-1:0] = word[SET_M_W-1:0];
+        default: word_fields = word;
+      endcase
+    end
+  endfunction
+
+  function [31:0] fields_word;
+    input integer word_index;
+    // Bits above the width of the word's fields are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [31:0] fields;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      fields_word = 32'd0;
+      case (word_index)
+        IDX_CFG: begin
+          {fields_word[`BPD_CFG_NCCE], fields_word[`BPD_CFG_LSIZE], fields_word[`BPD_CFG_CORESET],
+           fields_word[`BPD_CFG_ENABLE]} = fields[CFG_W-1:0];
+        end
+        IDX_RNTI_EN: fields_word[RNTI_EN_W-1:0] = fields[RNTI_EN_W-1:0];
+        IDX_SET0, IDX_SET1: begin
+          {fields_word[`BPD_SETR_RNTI_MASK], fields_word[`BPD_SETR_SIZE_MASK],
+           fields_word[`BPD_SETR_SCRAMBLE], fields_word[`BPD_SETR_UE],
+           fields_word[`BPD_SETR_ENABLE]} = fields[SETR_W-1:0];
+        end
+        IDX_SET0_M, IDX_SET1_M: fields_word[SET_M_W-1:0] = fields[SET_M_W-1:0];
+        default: fields_word = fields;
       endcase
     end
   endfunction
@@ -88,8 +142,10 @@ module bpd_regs_ctx (
     end
   endfunction
 
-  reg [31:0] shadow[0:NUM_WORDS-1];
-  reg [31:0] active[0:NUM_WORDS-1];
+  // Shadow and active copies as register words; the fields are stored in
+  // g_word[i].shadow_reg and g_word[i].active_reg.
+  wire [31:0] shadow[0:NUM_WORDS-1];
+  wire [31:0] active[0:NUM_WORDS-1];
   reg [`BPD_GEN_W-1:0] generation_reg;
   reg refused_reg;
   reg [`BPD_CERR_W-1:0] reason_reg;
@@ -203,27 +259,62 @@ module bpd_regs_ctx (
   wire commit_pass = cmd_commit && (check_reg == `BPD_CERR_NONE);
   assign commit_refused = cmd_commit && (check_reg != `BPD_CERR_NONE);
 
-  // Shadow, active copy, generation and status
+  // Shadow and active copies
+  reg [NUM_WORDS-1:0] shadow_wr;
+
+  always @(*) begin
+    shadow_wr = {NUM_WORDS{1'b0}};
+    for (index = 0; index < NUM_WORDS; index = index + 1) begin
+      if (wr_en && (wr_index == index[3:0])) begin
+        shadow_wr[index] = 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (word_gen = 0; word_gen < NUM_WORDS; word_gen = word_gen + 1) begin : g_word
+      localparam WIDTH = fields_width(word_gen);
+      localparam [31:0] RESET_FIELDS =
+          word_fields(word_gen, (word_gen == IDX_CFG) ? RESET_CFG : 32'd0);
+
+      // Only the fields of a written word are kept.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] wr_fields = word_fields(word_gen, merge(shadow[word_gen], wr_data, wr_strb));
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [WIDTH-1:0] shadow_reg;
+      reg [WIDTH-1:0] active_reg;
+      wire [31:0] shadow_fields;
+      wire [31:0] active_fields;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_reg <= RESET_FIELDS[WIDTH-1:0];
+          active_reg <= RESET_FIELDS[WIDTH-1:0];
+        end else begin
+          if (shadow_wr[word_gen]) shadow_reg <= wr_fields[WIDTH-1:0];
+          if (commit_pass) active_reg <= shadow_reg;
+        end
+      end
+
+      assign shadow_fields[WIDTH-1:0] = shadow_reg;
+      assign active_fields[WIDTH-1:0] = active_reg;
+      if (WIDTH < 32) begin : g_pad
+        assign shadow_fields[31:WIDTH] = {(32 - WIDTH) {1'b0}};
+        assign active_fields[31:WIDTH] = {(32 - WIDTH) {1'b0}};
+      end
+      assign shadow[word_gen] = fields_word(word_gen, shadow_fields);
+      assign active[word_gen] = fields_word(word_gen, active_fields);
+    end
+  endgenerate
+
+  // Generation and status
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (index = 0; index < NUM_WORDS; index = index + 1) begin
-        shadow[index] <= (index == IDX_CFG) ? RESET_CFG : 32'd0;
-        active[index] <= (index == IDX_CFG) ? RESET_CFG : 32'd0;
-      end
       generation_reg <= {`BPD_GEN_W{1'b0}};
       refused_reg    <= 1'b0;
       reason_reg     <= `BPD_CERR_NONE;
       commit_err_reg <= 1'b0;
     end else begin
-      for (index = 0; index < NUM_WORDS; index = index + 1) begin
-        if (wr_en && (wr_index == index[3:0])) begin
-          shadow[index] <= merge(shadow[index], wr_data, wr_strb) & word_mask(index);
-        end
-        if (commit_pass) begin
-          active[index] <= shadow[index];
-        end
-      end
-
       if (commit_pass) begin
         generation_reg <= generation_reg + 1'b1;
         refused_reg    <= 1'b0;

@@ -89,7 +89,8 @@ module bpd_rrc (
   reg [QCOUNT_W-1:0] e_quads_reg;
   reg [QUAD_W-1:0] quad_mask_reg;
   reg [QUAD_W-1:0] punct_quads_reg;
-  reg [GROUP_W-1:0] pass_groups_reg;
+  // A pass is N / 8 groups, 16, 32 or 64, so only bits 6:4 are kept.
+  reg [GROUP_W-2:4] pass_groups_reg;
   reg [WORD_W-1:0] last_word_reg;
   reg [`BPD_NCODE_W-1:0] ncode_reg;
   reg [`BPD_MODE_W-1:0] mode_reg;
@@ -112,7 +113,7 @@ module bpd_rrc (
       e_quads_reg     <= {QCOUNT_W{1'b0}};
       quad_mask_reg   <= {QUAD_W{1'b0}};
       punct_quads_reg <= {QUAD_W{1'b0}};
-      pass_groups_reg <= {GROUP_W{1'b0}};
+      pass_groups_reg <= {(GROUP_W - 5) {1'b0}};
       last_word_reg   <= {WORD_W{1'b0}};
       ncode_reg       <= `BPD_NCODE_128;
       mode_reg        <= `BPD_MODE_REPEAT;
@@ -124,7 +125,7 @@ module bpd_rrc (
       e_quads_reg     <= jd_e[QCOUNT_W+1:2];
       quad_mask_reg   <= jd_n_quads[QUAD_W-1:0] - 1'b1;
       punct_quads_reg <= jd_punct_quads;
-      pass_groups_reg <= {1'b0, jd_n_quads[QUAD_W:1]};
+      pass_groups_reg <= jd_n_quads[QUAD_W:5];
       last_word_reg   <= jd_n_quads[QUAD_W-1:1] - 1'b1;
       ncode_reg       <= jd_ncode;
       mode_reg        <= fe_jd[`BPD_JD_MODE];
@@ -266,7 +267,7 @@ module bpd_rrc (
     target_low_reg  <= (data_quad[QUAD_W-1:0] + quad_offset) & quad_mask_reg;
     target_high_reg <= (data_quad[QUAD_W-1:0] + quad_offset + 1'b1) & quad_mask_reg;
     high_valid_reg  <= (data_quad + 1'b1) < e_quads_reg;
-    adding_reg      <= repeating & (data_group_reg >= pass_groups_reg);
+    adding_reg      <= repeating & (data_group_reg >= {1'b0, pass_groups_reg, 4'd0});
   end
 
   reg [QUAD_BITS-1:0] write_low;
