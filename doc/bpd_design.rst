@@ -529,9 +529,10 @@ example, the first kept entries are 129, 132, 134 and 138, so Π(0) to Π(3)
 are 1, 4, 6 and 10. The payload positions depend on K only, not on the
 information set.
 
-Both walks take a fixed number of cycles per N, and fz_done comes 44 cycles
-after fe_start for N = 128 and 256 (the interleaver walk is the longer one)
-and 67 cycles after it for N = 512.
+Both walks take a fixed number of cycles per N, and the run ends in the first
+cycle in which neither walk is active. fz_done comes 44 cycles after fe_start
+for N = 128 and 256 (the interleaver walk is the longer one) and 67 cycles
+after it for N = 512.
 
 A few descriptor bits are not named by the interface. INFO is zero at and
 above N. A rate-0 flag is set for every node whose leaves are all frozen, so
@@ -681,8 +682,10 @@ only their listed bits, and the unlisted bits read as zero.
 Contexts and the commit check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A context stores its ten shadow words and ten active words as 32-bit
-registers with the unlisted bits tied to zero, which synthesis removes. A
+A context stores only the fields of its ten shadow words and ten active
+words, 209 bits a copy: 15 of CFG, 4 of RNTI_EN, 11 of each SET word, 20 of
+each SET_M word and the whole IDS, SIZES and RNTI words. The unlisted bits
+have no register; a read gives them as zero and a write drops them. A
 passing COMMIT copies all ten words and adds one to the 4-bit generation in
 the cycle of the CMD write. The snapshot that a first beat takes is formed
 from the active registers, so a first beat in the cycle of a COMMIT sees the
@@ -883,13 +886,15 @@ of its occasion record. A detection record takes its header from
 ``retire_slot_reg`` and not from the head, because an abort can move the head
 on while a taken result of the aborted occasion still waits.
 
-A record is built whole in one cycle and passed to the record queue one beat
-a cycle. The queue (``bpd_post_recq``) holds 16 beats with tlast and a few
-side bits (occasion record, slot, status, last of an abort), and the events
-``rec_sent``, ``ev_occ_rec``, ``ev_det_rec`` and ``ev_abort_done`` are decoded
-from the beat that leaves and registered, so they come one cycle after it and
-``m_axis_tready`` reaches no counter adder in bpd_regs. ``ev_occ_counts`` is
-bits 43:0 of that beat.
+A record is built whole in one cycle and passed to the record queue one beat a
+cycle. The shift register that passes it on leaves out the reserved bits
+239:204 of the detection record and shifts zeros into their place, so the
+beats are those of the whole record. The queue (``bpd_post_recq``) holds 16
+beats with tlast and a few side bits (occasion record, slot, status, last of
+an abort), and the events ``rec_sent``, ``ev_occ_rec``, ``ev_det_rec`` and
+``ev_abort_done`` are decoded from the beat that leaves and registered, so
+they come one cycle after it and ``m_axis_tready`` reaches no counter adder in
+bpd_regs. ``ev_occ_counts`` is bits 43:0 of that beat.
 
 An abort is taken one cycle after ``abort_valid`` and marks every listed slot
 of the context, including one pushed in that cycle, as aborted and pending.
@@ -915,19 +920,22 @@ Synthesis
 
 ``make synth-bpd`` synthesizes the whole ``bpd_top`` for IHP SG13G2 at the
 slow corner (1.08 V, 125 °C) and 61.44 MHz with the SRAM macros of the CCE
-buffers. The flat run gives 851,107 cells, 131,511 registers and 14.24 mm²,
-with a worst setup slack of +1.10 ns (``s_axis_tuser`` into the malformed
-reason of bpd_ingest) and +0.91 ns by the layout estimate. Three paths were
-pipelined on the way there. The record events of bpd_post are registered, so
-``m_axis_tready`` no longer reaches the counter adders of bpd_regs in the same
-cycle (−2.92 ns before). bpd_post takes a result into a retire register
-before the duplicate compare (−1.94 ns with the units kept apart). bpd_regs
-registers the APB address in the setup phase, and bpd_rrc works out the
-buffer quads of a group one stage ahead of its read-modify-write.
+buffers. The flat run gives 852,287 cells, 131,510 registers and 14.25 mm²,
+with a worst setup slack of +0.59 ns (``psel`` through the context read
+multiplexer into ``prdata``) and +0.04 ns by the layout estimate (a net of 33
+loads in the tree-walk control of core 1). Three paths were pipelined on the
+way there. The record events of bpd_post are registered, so ``m_axis_tready``
+no longer reaches the counter adders of bpd_regs in the same cycle (−2.92 ns
+before). bpd_post takes a result into a retire register before the duplicate
+compare (−1.94 ns with the units kept apart). bpd_regs registers the APB
+address in the setup phase, and bpd_rrc works out the buffer quads of a group
+one stage ahead of its read-modify-write.
 
 The area by unit comes from a run with the eight units kept as modules of
-their own, which gives 855,331 cells, 14.42 mm² and a worst slack of +0.45 ns
-(the APB read path, which the flat run optimizes across the unit boundary):
+their own, made before the constant register bits below were taken out of the
+text (synthesis removed them then too), which gives 855,331 cells, 14.42 mm²
+and a worst slack of +0.45 ns (the APB read path, which the flat run optimizes
+across the unit boundary):
 
 =============  =========  ==========  ====================================
 Unit           Cells      Area (mm²)  Mostly
@@ -942,3 +950,44 @@ bpd_search     20,989     0.32        two job tables
 bpd_frozen     13,111     0.19        payload positions, taken flags
 bpd_seq        2,063      0.04
 =============  =========  ==========  ====================================
+
+Constant registers
+~~~~~~~~~~~~~~~~~~
+
+Registers hold only bits that can change. The context copies keep the fields
+of their words, the serializer of bpd_post leaves out the reserved gap of the
+detection record, and the limits and counts of bpd_frozen, bpd_rrc and
+bpd_ingest are as wide as their ranges. Eleven bits are still constant in the
+register record of synthesis (``stages/ladder.txt``), for these reasons:
+
+=================  ==============  =====  ===================================
+Register           Bits            Value  Reason
+=================  ==============  =====  ===================================
+u_post.older_reg   0, 5, 10, 15    0      diagonal of the age matrix, as a
+                                          slot is never older than itself;
+                                          the square matrix keeps the index
+                                          4i + k, and synthesis removes them
+u_seq.older_reg    0, 5, 10, 15    0      the same
+u_search.mult_reg  9               1      bit 9 is one in all six
+                                          multipliers (A\ :sub:`p` and
+                                          A\ :sub:`p`\ :sup:`2` mod 65,537
+                                          for the three CORESET values); the
+                                          register stays a plain multiplier
+u_seq.fe_jd_reg    43:42           0      E bits 1:0 of the job descriptor,
+                                          which the register holds whole as
+                                          ``BPD_JD_*`` lays it out for
+                                          ``fe_jd``; E, 108 times the
+                                          aggregation level, is a multiple of
+                                          four
+=================  ==============  =====  ===================================
+
+Synthesis merges 53 further bits with a twin. Two kinds are copies by
+design: the slot in ``fe_slot_reg`` of bpd_seq, which is also the OCC field
+of ``fe_jd_reg``, and the registered ABORT command that bpd_seq and bpd_post
+each keep. The lane mask of the tree-walk control repeats a bit per level,
+and the rest follow from N, E, K = A + 24 and the hash constants.
+
+The FLOW-050 note of synthesis counts constant bits once per module as
+written, not once per instance. Before this change it gave 284 where the
+register record listed 1,839, as the 222 constant bits of bpd_regs_ctx
+counted once for its eight contexts; now both give 11.
