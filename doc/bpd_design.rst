@@ -958,7 +958,7 @@ Registers hold only bits that can change. The context copies keep the fields
 of their words, the serializer of bpd_post leaves out the reserved gap of the
 detection record, and the limits and counts of bpd_frozen, bpd_rrc and
 bpd_ingest are as wide as their ranges. Eleven bits are still constant in the
-register record of synthesis (``stages/ladder.txt``), for these reasons:
+register record of synthesis, for these reasons:
 
 =================  ==============  =====  ===================================
 Register           Bits            Value  Reason
@@ -987,7 +987,7 @@ of ``fe_jd_reg``, and the registered ABORT command that bpd_seq and bpd_post
 each keep. The lane mask of the tree-walk control repeats a bit per level,
 and the rest follow from N, E, K = A + 24 and the hash constants.
 
-The FLOW-050 note of synthesis counts constant bits once per module as
-written, not once per instance. Before this change it gave 284 where the
-register record listed 1,839, as the 222 constant bits of bpd_regs_ctx
-counted once for its eight contexts; now both give 11.
+Before this change synthesis held 1,839 register bits at a constant, 222 in
+each of the eight context instances and 63 elsewhere. Its summary note gave
+284, because it counts the bits of a module once however often the module is
+placed.
