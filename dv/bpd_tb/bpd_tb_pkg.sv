@@ -6,6 +6,41 @@ package bpd_tb_pkg;
 
   `include "bpd_defs.vh"
 
+  // Where an occasion is inside the block when an abort, a framing error or a
+  // reset meets it. Streaming runs from the first beat to the tlast beat, both
+  // included. Past tlast a well-formed occasion is expanding until bpd_search
+  // reports exp_done for its buffer, then decoding while one of its jobs is in
+  // the front end or a core (fe_start of its slot to the core's result
+  // handshake into bpd_post), and waiting while jobs remain and none is out.
+  // Once every job has gone to bpd_post, and for a malformed or a streaming
+  // aborted occasion past tlast, it is retiring, or queue full while the
+  // record queue of bpd_post is full.
+  localparam int PH_IDLE = 0;
+  localparam int PH_STREAMING = 1;
+  localparam int PH_EXPANDING = 2;
+  localparam int PH_WAITING = 3;
+  localparam int PH_DECODING = 4;
+  localparam int PH_RETIRING = 5;
+  localparam int PH_QUEUE_FULL = 6;
+
+  // Malformed occasion length against 9 N_CCE beats
+  localparam int LEN_ONE = 0;
+  localparam int LEN_SHORT = 1;
+  localparam int LEN_EXACT = 2;
+  localparam int LEN_LONG = 3;
+
+  function automatic string phase_name(int phase);
+    case (phase)
+      PH_IDLE: return "idle";
+      PH_STREAMING: return "streaming";
+      PH_EXPANDING: return "expanding";
+      PH_WAITING: return "waiting";
+      PH_DECODING: return "decoding";
+      PH_RETIRING: return "retiring";
+      default: return "queue full";
+    endcase
+  endfunction
+
   function automatic bit [11:0] ctx_reg(int ctx, bit [6:0] offset);
     return 12'(`BPD_REG_CTX_BASE + `BPD_REG_CTX_STRIDE * ctx + offset);
   endfunction
@@ -334,6 +369,19 @@ package bpd_tb_pkg;
     bit s_valid;
     bit s_ready;
     bit m_valid;
+
+    // Probe of the unit ports
+    bit occ_start;
+    bit [1:0] occ_start_slot;
+    bit occ_start_buf;
+    bit exp_done;
+    bit exp_done_buf;
+    bit fe_start;
+    bit [`BPD_JD_W-1:0] fe_jd;
+    bit [1:0] ld_done;
+    bit [1:0] res_taken;
+    bit [2*`BPD_JD_W-1:0] res_jd_flat;
+    bit recq_full;
   endclass
 
   // An abort as seen at the ports
@@ -404,27 +452,184 @@ package bpd_tb_pkg;
     int aborts_done;
     int aborted_with_decodes;
 
-    int cov_reason;
-    int cov_length;
-    covergroup cg_malformed;
-      option.per_instance = 1;
-      cp_reason: coverpoint cov_reason {bins reason[] = {[1 : 5]};}
-      cp_length: coverpoint cov_length {
-        bins one_beat = {0}; bins short_occ = {1}; bins exact = {2}; bins long_occ = {3};
+    // Occasion slot and CCE buffer of each owned occasion, and the context
+    // of every job loaded into each core
+    bpd_occ slot_occ[4];
+    bpd_occ buf_occ[2];
+    int core_ctx[2][$];
+    bit recq_full;
+
+    // Cover points
+    covergroup cg_malformed with function sample (int mal_reason, int occ_ncce, int length_class);
+      cp_reason: coverpoint mal_reason {
+        bins disabled = {`BPD_MAL_DISABLED};
+        bins slotnum = {`BPD_MAL_SLOTNUM};
+        bins tuser = {`BPD_MAL_TUSER};
+        bins early = {`BPD_MAL_EARLY};
+        bins late = {`BPD_MAL_LATE};
       }
+      cp_ncce: coverpoint occ_ncce {
+        bins ncce_1 = {1};
+        bins ncce_2_15 = {[2 : 15]};
+        bins ncce_16 = {16};
+        bins ncce_17_134 = {[17 : 134]};
+        bins ncce_135 = {135};
+      }
+      cp_length: coverpoint length_class {
+        bins one_beat = {LEN_ONE};
+        bins short_occ = {LEN_SHORT};
+        bins exact = {LEN_EXACT};
+        bins long_occ = {LEN_LONG};
+      }
+      x_reason_ncce: cross cp_reason, cp_ncce;
       x_reason_length: cross cp_reason, cp_length;
     endgroup
 
-    int cov_status;
-    covergroup cg_outcome;
-      option.per_instance = 1;
-      cp_status: coverpoint cov_status {bins status[] = {[1 : 3]};}
+    covergroup cg_outcome with function sample (int rec_status, int met_phase);
+      cp_status: coverpoint rec_status {
+        bins complete = {`BPD_ST_COMPLETE};
+        bins aborted = {`BPD_ST_ABORTED};
+        bins malformed = {`BPD_ST_MALFORMED};
+      }
+      cp_phase: coverpoint met_phase {
+        bins streaming = {PH_STREAMING};
+        bins expanding = {PH_EXPANDING};
+        bins waiting = {PH_WAITING};
+        bins decoding = {PH_DECODING};
+        bins retiring = {PH_RETIRING};
+        bins queue_full = {PH_QUEUE_FULL};
+      }
+      x_status_phase: cross cp_status, cp_phase;
     endgroup
+
+    covergroup cg_ratematch with function sample (int mode, int al, int n);
+      cp_mode: coverpoint mode {
+        bins repetition = {0};
+        bins puncturing = {1};
+        bins shortening = {2};
+      }
+      cp_al: coverpoint al {
+        bins al_1 = {1};
+        bins al_2 = {2};
+        bins al_4 = {4};
+        bins al_8 = {8};
+        bins al_16 = {16};
+      }
+      cp_n: coverpoint n {
+        bins n_128 = {128};
+        bins n_256 = {256};
+        bins n_512 = {512};
+      }
+      x_mode_al: cross cp_mode, cp_al;
+      x_mode_n: cross cp_mode, cp_n;
+    endgroup
+
+    covergroup cg_search with function sample (int kind);
+      cp_event: coverpoint kind {
+        bins skip = {0};
+        bins merge = {1};
+        bins duplicate = {2};
+        bins overflow = {3};
+      }
+    endgroup
+
+    covergroup cg_commit with function sample (int reason);
+      cp_result: coverpoint reason {
+        bins accepted = {`BPD_CERR_NONE};
+        bins range_err = {`BPD_CERR_RANGE};
+        bins size_err = {`BPD_CERR_SIZE};
+        bins al_err = {`BPD_CERR_AL};
+        bins rnti_err = {`BPD_CERR_RNTI};
+        bins ue_rnti_err = {`BPD_CERR_UE_RNTI};
+        bins jobs_err = {`BPD_CERR_JOBS};
+      }
+    endgroup
+
+    covergroup cg_abort with function sample (int cores);
+      cp_cores_busy: coverpoint cores {
+        bins none = {0};
+        bins one = {1};
+        bins two = {2};
+      }
+    endgroup
+
+    covergroup cg_decode with function sample (int lsize);
+      cp_list_size: coverpoint lsize {
+        bins list_1 = {1};
+        bins list_2 = {2};
+        bins list_3 = {3};
+        bins list_4 = {4};
+        bins list_5 = {5};
+        bins list_6 = {6};
+        bins list_7 = {7};
+        bins list_8 = {8};
+      }
+    endgroup
+
+    covergroup cg_detection with function sample (int rnti_index);
+      cp_rnti_index: coverpoint rnti_index {
+        bins rnti_0 = {0};
+        bins rnti_1 = {1};
+        bins rnti_2 = {2};
+        bins rnti_3 = {3};
+      }
+    endgroup
+
+    covergroup cg_set with function sample (bit ue, bit scramble);
+      cp_set_type: coverpoint ue {
+        bins common = {0};
+        bins ue_specific = {1};
+      }
+      cp_scramble: coverpoint scramble {
+        bins plain = {0};
+        bins ue_rnti = {1};
+      }
+      x_set_scramble: cross cp_set_type, cp_scramble;
+    endgroup
+
+    covergroup cg_hash with function sample (int coreset, int slotnum);
+      cp_coreset: coverpoint coreset {
+        bins coreset_0 = {0};
+        bins coreset_1 = {1};
+        bins coreset_2 = {2};
+      }
+      cp_slot: coverpoint slotnum {
+        bins slot_0 = {0};
+        bins slot_1_158 = {[1 : 158]};
+        bins slot_159 = {159};
+      }
+    endgroup
+
+    covergroup cg_reset with function sample (int met_phase);
+      cp_phase: coverpoint met_phase {
+        bins idle = {PH_IDLE};
+        bins streaming = {PH_STREAMING};
+        bins expanding = {PH_EXPANDING};
+        bins waiting = {PH_WAITING};
+        bins decoding = {PH_DECODING};
+        bins retiring = {PH_RETIRING};
+        bins queue_full = {PH_QUEUE_FULL};
+      }
+    endgroup
+
+    // Phases met, for the tests that aim at one
+    int outcome_hits[4][7];
+    int reset_hits[7];
+    int abort_core_hits[3];
 
     function new();
       model = new();
       cg_malformed = new();
       cg_outcome = new();
+      cg_ratematch = new();
+      cg_search = new();
+      cg_commit = new();
+      cg_abort = new();
+      cg_decode = new();
+      cg_detection = new();
+      cg_set = new();
+      cg_hash = new();
+      cg_reset = new();
       clear_counts();
       abort_deadline_check = 1;
       foreach (irq_set_cycle[b]) irq_set_cycle[b] = -100;
@@ -581,7 +786,23 @@ package bpd_tb_pkg;
 
     // Reset: every open occasion ends without a record
     function void on_reset();
+      int met = 0;
+      foreach (occs[i])
+        if (!occs[i].closed) begin
+          int phase = phase_of(occs[i]);
+          cg_reset.sample(phase);
+          reset_hits[phase]++;
+          met++;
+        end
+      if (met == 0) begin
+        cg_reset.sample(PH_IDLE);
+        reset_hits[PH_IDLE]++;
+      end
       foreach (occs[i]) if (!occs[i].closed) dropped_by_reset++;
+      foreach (slot_occ[i]) slot_occ[i] = null;
+      foreach (buf_occ[i]) buf_occ[i] = null;
+      foreach (core_ctx[c]) core_ctx[c].delete();
+      recq_full = 0;
       occs.delete();
       current = null;
       rec_beats.delete();
@@ -610,11 +831,17 @@ package bpd_tb_pkg;
         $display("trace @%0d: beat %0d%0d%0d user %h last %0d | rec %0d %h last %0d | apb %0d w %0d %h %h %h",
                  cycle, e.beat, e.s_valid, e.s_ready, e.s_user, e.s_last, e.m_beat, e.m_data, e.m_last, e.apb,
                  e.pwrite, e.paddr, e.pwdata, e.prdata);
+      if (trace && (e.occ_start || e.exp_done || e.fe_start || e.ld_done != 0 || e.res_taken != 0))
+        $display("trace @%0d: probe start %0d slot %0d buf %0d | exp_done %0d buf %0d | fe_start %0d slot %0d job %0d | ld_done %b | res_taken %b slots %0d %0d | queue full %0d",
+                 cycle, e.occ_start, e.occ_start_slot, e.occ_start_buf, e.exp_done, e.exp_done_buf,
+                 e.fe_start, e.fe_jd[`BPD_JD_OCC], e.fe_jd[`BPD_JD_JOB], e.ld_done, e.res_taken,
+                 e.res_jd_flat[`BPD_JD_OCC], e.res_jd_flat[`BPD_JD_W+:2], e.recq_full);
       get_counts(edge_counts);
       apply_pending();
       check_irq_line(e.irq);
       first_beat_now = 0;
       if (e.beat) on_beat(e);
+      on_probe(e);
       if (e.m_beat) on_rec_beat(e);
       foreach (aborts[a])
         if (!aborts[a].done) begin
@@ -647,6 +874,11 @@ package bpd_tb_pkg;
         o.first_cycle = cycle;
         o.expected_beats = 9 * cfg_ncce(o.snap);
         if (cfg_enable(o.snap) && o.slotnum <= 159) o.expansion = new(o.snap, int'(o.slotnum));
+        if (!e.occ_start) fail("first beat taken without occ_start at bpd_ingest's ports");
+        o.slot = e.occ_start_slot;
+        o.buffer = e.occ_start_buf;
+        slot_occ[o.slot] = o;
+        buf_occ[o.buffer] = o;
         occs.push_back(o);
         current = o;
         n_occ++;
@@ -672,11 +904,10 @@ package bpd_tb_pkg;
                      cycle, o.id, o.ctx, o.beats, o.expected_beats, o.reason);
           o.predict();
           if (o.reason != 0) begin
-            cov_reason = o.reason;
-            cov_length = (o.beats == 1) ? 0 : (o.beats < o.expected_beats) ? 1 :
-                (o.beats == o.expected_beats) ? 2 : 3;
-            cg_malformed.sample();
-            mal_hits[cov_reason][cov_length]++;
+            int length = (o.beats == 1) ? LEN_ONE : (o.beats < o.expected_beats) ? LEN_SHORT :
+                (o.beats == o.expected_beats) ? LEN_EXACT : LEN_LONG;
+            cg_malformed.sample(o.reason, cfg_ncce(o.snap), length);
+            mal_hits[o.reason][length]++;
           end
         end
       end
@@ -755,6 +986,7 @@ package bpd_tb_pkg;
             if (aborts[a].occs[i] == o && aborts[a].beats_after > 20)
               fail($sformatf("detection record of occasion %0d sent %0d beats after its abort",
                              o.id, aborts[a].beats_after));
+      cg_detection.sample(int'(rec[`BPD_DET_RNTI_IDX]));
       o.det_seen++;
       o.det_cycle.push_back(cycle);
       pend_counts[5]++;
@@ -792,8 +1024,8 @@ package bpd_tb_pkg;
       o.closed = 1;
       o.status_seen = status;
       o.close_cycle = cycle;
-      cov_status = status;
-      cg_outcome.sample();
+      if (slot_occ[o.slot] == o) slot_occ[o.slot] = null;
+      sample_outcome(o, status, rec);
       case (status)
         `BPD_ST_COMPLETE: pend_counts[1]++;
         `BPD_ST_ABORTED: pend_counts[2]++;
@@ -860,6 +1092,7 @@ package bpd_tb_pkg;
           put_counts(now);
         end
         if (do_abort) abort(ctx);
+        if (do_commit) cg_commit.sample(refused);
         if (do_commit && refused != 0) irq_set(`BPD_IRQ_COMMIT_ERR);
       end else begin
         bit [31:0] data, mask;
@@ -920,6 +1153,7 @@ package bpd_tb_pkg;
       note.ctx = ctx;
       foreach (occs[i])
         if (!occs[i].closed && occs[i].ctx == ctx) begin
+          if (!occs[i].aborted) occs[i].abort_phase = phase_of(occs[i]);
           occs[i].aborted = 1;
           occs[i].abort_cycle = cycle;
           if (!occs[i].ended) occs[i].aborted_streaming = 1;
@@ -929,8 +1163,107 @@ package bpd_tb_pkg;
       if (note.occs.size() == 0) begin
         note.empty = 1;
         note.due = cycle + 8;
+      end else begin
+        int busy = cores_busy(ctx);
+        cg_abort.sample(busy);
+        abort_core_hits[busy]++;
       end
       aborts.push_back(note);
+    endfunction
+
+    // Cores with a job of the context loaded or running
+    function int cores_busy(int ctx);
+      int n = 0;
+      foreach (core_ctx[c]) begin
+        bit hit = 0;
+        foreach (core_ctx[c][j]) if (core_ctx[c][j] == ctx) hit = 1;
+        n += hit;
+      end
+      return n;
+    endfunction
+
+    // Phase of an open occasion in the current cycle
+    function int phase_of(bpd_occ o);
+      int jobs;
+      if (!o.ended || o.last_cycle == cycle) return PH_STREAMING;
+      if (o.aborted_streaming || o.reason != 0 || o.expansion == null)
+        return recq_full ? PH_QUEUE_FULL : PH_RETIRING;
+      if (!o.expanded) return PH_EXPANDING;
+      jobs = o.expansion.jobs.size();
+      if (o.handed < jobs) return (o.issued > o.handed) ? PH_DECODING : PH_WAITING;
+      return recq_full ? PH_QUEUE_FULL : PH_RETIRING;
+    endfunction
+
+    // Unit ports: expansion, jobs into the front end and the cores, results
+    // into bpd_post, and the record queue
+    function void on_probe(bpd_edge e);
+      recq_full = e.recq_full;
+      if (e.exp_done && buf_occ[e.exp_done_buf] != null) buf_occ[e.exp_done_buf].expanded = 1;
+      if (e.fe_start && slot_occ[e.fe_jd[`BPD_JD_OCC]] != null)
+        slot_occ[e.fe_jd[`BPD_JD_OCC]].issued++;
+      for (int c = 0; c < 2; c++) begin
+        bit [`BPD_JD_W-1:0] jd = e.res_jd_flat[c*`BPD_JD_W+:`BPD_JD_W];
+        if (e.res_taken[c]) begin
+          if (core_ctx[c].size() == 0) fail($sformatf("core %0d handed a result with no job loaded", c));
+          else void'(core_ctx[c].pop_front());
+          if (slot_occ[jd[`BPD_JD_OCC]] != null) slot_occ[jd[`BPD_JD_OCC]].handed++;
+        end
+        if (e.ld_done[c]) begin
+          core_ctx[c].push_back(int'(e.fe_jd[`BPD_JD_CTX]));
+          if (slot_occ[e.fe_jd[`BPD_JD_OCC]] != null) slot_occ[e.fe_jd[`BPD_JD_OCC]].loaded++;
+        end
+      end
+    endfunction
+
+    // Outcome, search events, codes and configuration of a closed occasion
+    function void sample_outcome(bpd_occ o, int status, bit [127:0] rec);
+      int phase = -1;
+      if (o.aborted) phase = o.abort_phase;
+      else if (status == `BPD_ST_MALFORMED) phase = PH_STREAMING;
+      if (phase >= 0) begin
+        cg_outcome.sample(status, phase);
+        outcome_hits[status][phase]++;
+      end
+      if (rec[`BPD_OCC_SKIPPED] != 0) cg_search.sample(0);
+      if (rec[`BPD_OCC_MERGED] != 0) cg_search.sample(1);
+      if (rec[`BPD_OCC_DUPLICATES] != 0) cg_search.sample(2);
+      if (rec[`BPD_OCC_OVERFLOW] != 0) cg_search.sample(3);
+      if (status != `BPD_ST_COMPLETE || o.expansion == null || o.expansion.jobs.size() == 0) return;
+
+      cg_decode.sample(cfg_lsize(o.snap));
+      foreach (o.expansion.jobs[j]) begin
+        bpd_job_t job = o.expansion.jobs[j];
+        bit [31:0] set_word = cfg_set(o.snap, job.set);
+        int n, k, e, mode;
+        bpd_code_params(job.a, 1 << job.al_code, n, k, e, mode);
+        cg_ratematch.sample(mode, 1 << job.al_code, n);
+        cg_set.sample(set_word[`BPD_SETR_UE], set_word[`BPD_SETR_SCRAMBLE]);
+      end
+      for (int s = 0; s < 2; s++) begin
+        bit [31:0] set_word = cfg_set(o.snap, s);
+        bit has_job = 0;
+        foreach (o.expansion.jobs[j]) if (o.expansion.jobs[j].set == s) has_job = 1;
+        if (set_word[`BPD_SETR_UE] && has_job) begin
+          cg_hash.sample(cfg_coreset(o.snap), int'(o.slotnum));
+          break;
+        end
+      end
+    endfunction
+
+    // Phases met by aborts, errors and resets so far
+    function void phase_report();
+      string line;
+      $display("phases met (streaming, expanding, waiting, decoding, retiring, queue full):");
+      for (int s = 1; s <= 3; s++) begin
+        line = "";
+        for (int p = 1; p <= 6; p++) line = {line, $sformatf(" %4d", outcome_hits[s][p])};
+        $display("  status %0d:%s", s, line);
+      end
+      line = "";
+      for (int p = 0; p <= 6; p++) line = {line, $sformatf(" %4d", reset_hits[p])};
+      $display("  reset (idle first):%s", line);
+      $display("  aborts with 0, 1, 2 cores busy on the context: %0d %0d %0d", abort_core_hits[0],
+               abort_core_hits[1], abort_core_hits[2]);
     endfunction
 
     // Final ledger

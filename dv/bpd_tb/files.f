@@ -16,6 +16,7 @@ dv/bpd_tb/bpd_sys_if.sv
 dv/bpd_tb/bpd_soft_if.sv
 dv/bpd_tb/bpd_rec_if.sv
 dv/bpd_tb/bpd_apb_if.sv
+dv/bpd_tb/bpd_probe_if.sv
 dv/bpd_tb/bpd_tb_pkg.sv
 dv/bpd_tb/bpd_test_pkg.sv
 dv/bpd_tb/tb_bpd_top.sv

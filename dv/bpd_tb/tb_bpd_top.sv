@@ -25,6 +25,7 @@ module tb_bpd_top;
       .clk  (clk),
       .rst_n(sys_if.rst_n)
   );
+  bpd_probe_if probe_if (.clk(clk));
 
   bpd_top u_dut (
       .clk          (clk),
@@ -51,6 +52,20 @@ module tb_bpd_top;
       .irq          (apb_if.irq)
   );
 
+  // Unit ports for the phase of each occasion
+  assign probe_if.occ_start = u_dut.u_ingest.occ_start;
+  assign probe_if.occ_start_slot = u_dut.u_ingest.occ_start_slot;
+  assign probe_if.occ_start_buf = u_dut.u_ingest.occ_start_buf;
+  assign probe_if.exp_done = u_dut.u_search.exp_done;
+  assign probe_if.exp_done_buf = u_dut.u_search.exp_done_buf;
+  assign probe_if.fe_start = u_dut.u_seq.fe_start;
+  assign probe_if.fe_jd = u_dut.u_seq.fe_jd;
+  assign probe_if.ld_done = u_dut.u_seq.ld_done;
+  assign probe_if.res_valid = u_dut.u_post.res_valid;
+  assign probe_if.res_ready = u_dut.u_post.res_ready;
+  assign probe_if.res_jd_flat = u_dut.u_post.res_jd_flat;
+  assign probe_if.recq_full = u_dut.u_post.u_recq.full;
+
   // Every port sampled just before each edge
   clocking mon_cb @(posedge clk);
     default input #1step;
@@ -63,6 +78,12 @@ module tb_bpd_top;
     input paddr = apb_if.paddr, pwdata = apb_if.pwdata, pstrb = apb_if.pstrb;
     input prdata = apb_if.prdata, pready = apb_if.pready, pslverr = apb_if.pslverr;
     input irq = apb_if.irq;
+    input occ_start = probe_if.occ_start, occ_start_slot = probe_if.occ_start_slot;
+    input occ_start_buf = probe_if.occ_start_buf;
+    input exp_done = probe_if.exp_done, exp_done_buf = probe_if.exp_done_buf;
+    input fe_start = probe_if.fe_start, fe_jd = probe_if.fe_jd, ld_done = probe_if.ld_done;
+    input res_valid = probe_if.res_valid, res_ready = probe_if.res_ready;
+    input res_jd_flat = probe_if.res_jd_flat, recq_full = probe_if.recq_full;
   endclocking
 
   bpd_env env;
@@ -109,6 +130,17 @@ module tb_bpd_top;
       e.s_valid = mon_cb.s_valid;
       e.s_ready = mon_cb.s_ready;
       e.m_valid = mon_cb.m_valid;
+      e.occ_start = mon_cb.occ_start;
+      e.occ_start_slot = mon_cb.occ_start_slot;
+      e.occ_start_buf = mon_cb.occ_start_buf;
+      e.exp_done = mon_cb.exp_done;
+      e.exp_done_buf = mon_cb.exp_done_buf;
+      e.fe_start = mon_cb.fe_start;
+      e.fe_jd = mon_cb.fe_jd;
+      e.ld_done = mon_cb.ld_done;
+      e.res_taken = mon_cb.res_valid & mon_cb.res_ready;
+      e.res_jd_flat = mon_cb.res_jd_flat;
+      e.recq_full = mon_cb.recq_full;
       env.sb.on_edge(e, mon_cb.rst_n);
       if (e.beat || e.m_beat) last_activity = cycle;
     end

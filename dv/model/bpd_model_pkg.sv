@@ -340,6 +340,15 @@ package bpd_model_pkg;
     int ovf_upto[$];
     bit [127:0] occ_expected;
 
+    // Progress inside the block, as the testbench's probe saw it
+    int slot;
+    int buffer;
+    bit expanded;
+    int issued;
+    int loaded;
+    int handed;
+    int abort_phase;
+
     // Ledger
     int det_seen;
     longint det_cycle[$];
