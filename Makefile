@@ -86,7 +86,12 @@ BPD_TOP_TESTS := \
   generation:+test=generation \
   bp_patterns:+test=bp_patterns \
   slots:+test=slots \
-  reset_mid:+test=reset_mid
+  reset_mid:+test=reset_mid \
+  malformed_ncce:+test=malformed_ncce \
+  phases:+test=phases \
+  reset_phase:+test=reset_phase \
+  list_rnti:+test=list_rnti \
+  abort_slot:+test=abort_slot
 
 # Units whose mutants run in CI
 MUTANT_UNITS := scd list ingest rrc mask post seq regs

@@ -298,6 +298,7 @@ package bpd_test_pkg;
       apb.read(`BPD_REG_BUSY, value);
       if (value[9:0] != 0) sb.fail($sformatf("BUSY %h after the last record", value));
 
+      sb.phase_report();
       if_failures = soft_vif.failures + rec_vif.failures + apb_vif.failures;
       $display("ledger: %0d occasions, %0d complete, %0d aborted, %0d malformed, %0d decodes",
                sb.n_occ, sb.n_complete, sb.n_aborted, sb.n_malformed, sb.n_decodes);
@@ -363,6 +364,11 @@ package bpd_test_pkg;
         "bp_patterns": test_bp_patterns();
         "slots": test_slots();
         "reset_mid": test_reset_mid();
+        "malformed_ncce": test_malformed_ncce();
+        "phases": test_phases();
+        "reset_phase": test_reset_phase();
+        "list_rnti": test_list_rnti();
+        "abort_slot": test_abort_slot();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -1821,6 +1827,345 @@ package bpd_test_pkg;
                     "occasion after reset did not end MALFORMED (DISABLED)");
       end
       $display("reset_mid: %0d occasions ended by reset", sb.dropped_by_reset);
+    endtask
+
+    // Every malformed reason against every length class at N_CCE 1, 7, 16,
+    // 60 and 135, each N_CCE closed by an occasion that decodes
+    task test_malformed_ncce();
+      int sizes[5] = '{1, 7, 16, 60, 135};
+      foreach (sizes[s]) begin
+        bpd_ctx_cfg c = cfg_basic(sizes[s]);
+        bpd_occ_item item;
+        int expected = 9 * sizes[s];
+        configure(0, c);
+        c.enable = 0;
+        configure(7, c);
+        for (int reason = `BPD_MAL_DISABLED; reason <= `BPD_MAL_LATE; reason++)
+          for (int length = LEN_ONE; length <= LEN_LONG; length++) begin
+            int beats = (length == LEN_ONE) ? 1 : (length == LEN_SHORT) ? expected - 1 :
+                (length == LEN_EXACT) ? expected : expected + 1;
+            if (reason == `BPD_MAL_TUSER && length == LEN_ONE) continue;
+            if (reason == `BPD_MAL_EARLY && length >= LEN_EXACT) continue;
+            if (reason == `BPD_MAL_LATE && length != LEN_LONG) continue;
+            item = new_occ((reason == `BPD_MAL_DISABLED) ? 7 : 0,
+                           (reason == `BPD_MAL_SLOTNUM) ? $urandom_range(160, 255) : $urandom_range(0, 159));
+            item.frame();
+            if (beats < item.beats.size()) item.cut(beats);
+            else item.stretch(beats - item.beats.size());
+            if (reason == `BPD_MAL_TUSER) begin
+              int b = $urandom_range(1, beats - 1);
+              item.tusers[b] = item.tusers[b] ^ (15'h1 << $urandom_range(0, 14));
+            end
+            send(item);
+            expect_that(seen().reason == reason,
+                        $sformatf("N_CCE %0d, %0d beats: reason %0d, meant %0d", sizes[s], beats,
+                                  seen().reason, reason));
+          end
+        item = new_occ(0, $urandom_range(0, 159));
+        item.place(sb.model.active[0], 0, 16'h4601, 20, 0.0);
+        item.frame();
+        send(item);
+        drain();
+        expect_that(seen().status_seen == `BPD_ST_COMPLETE && seen().det_seen == 1,
+                    $sformatf("occasion after the malformed ones at N_CCE %0d", sizes[s]));
+      end
+    endtask
+
+    // Phases of an occasion inside the block, as the scoreboard reads them
+    // from the probe
+
+    function bpd_occ find_occ(int ctx, int tag);
+      foreach (sb.occs[i])
+        if (sb.occs[i].ctx == ctx && sb.occs[i].tag == 4'(tag) && !sb.occs[i].closed) return sb.occs[i];
+      return null;
+    endfunction
+
+    task wait_phase(bpd_occ o, int phase, string what);
+      longint origin = sb.cycle;
+      while (!o.closed && sb.phase_of(o) != phase && sb.cycle - origin < 100_000) cycles(1);
+      expect_that(!o.closed && sb.phase_of(o) == phase,
+                  $sformatf("%s never met phase %s", what, phase_name(phase)));
+    endtask
+
+    task hold_records();
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b0;
+    endtask
+
+    task release_records();
+      rec_vif.drv_cb.tready <= 1'b1;
+      sink.manual = 0;
+    endtask
+
+    // Contexts of the phase tests: 0 three jobs at AL 4 and 8, 1 six N = 512
+    // jobs at A = 140, 2 four AL 1 jobs on CCEs 0 to 3, 3 no job, 4 a long
+    // expansion at slot 159, 5 one AL 16 job
+    task phase_contexts();
+      bpd_ctx_cfg c;
+      configure(0, cfg_basic(16));
+      configure(1, cfg_stall0());
+      c = cfg_basic(4);
+      c.m[0] = '{4, 0, 0, 0, 0};
+      configure(2, c);
+      c = cfg_basic(4);
+      c.set_en = '{0, 0};
+      configure(3, c);
+      c = cfg_basic(4);
+      c.set_en = '{1, 1};
+      c.set_ue = '{1, 1};
+      c.set_scramble = '{0, 1};
+      c.m[0] = '{4, 2, 1, 0, 0};
+      c.m[1] = '{4, 2, 1, 0, 0};
+      configure(4, c);
+      c = cfg_basic(16);
+      c.m[0] = '{0, 0, 0, 0, 1};
+      configure(5, c);
+    endtask
+
+    // Occasion of context 2 with a DCI on each of the first count jobs
+    function bpd_occ_item filler(int count);
+      bpd_occ_item item = new_occ(2, $urandom_range(0, 159));
+      for (int j = 0; j < count; j++) item.place(sb.model.active[2], j, 16'h4601, 20, 0.0);
+      item.frame();
+      return item;
+    endfunction
+
+    function bpd_occ_item plain_occ(int ctx, int slotnum = -1);
+      bpd_occ_item item = new_occ(ctx, (slotnum < 0) ? $urandom_range(0, 159) : slotnum);
+      if (item.expansion.jobs.size() > 0)
+        item.place(sb.model.active[ctx], 0, cfg_rnti(sb.model.active[ctx], 0), 20, 0.0);
+      item.frame();
+      return item;
+    endfunction
+
+    // Abort of the context once its occasion is in the phase
+    task abort_in_phase(bpd_occ o, int phase, int status, string what);
+      int hits_before = sb.outcome_hits[status][phase];
+      wait_phase(o, phase, what);
+      apb.command(o.ctx, 0, 1);
+      release_records();
+      drain();
+      expect_that(sb.outcome_hits[status][phase] > hits_before,
+                  $sformatf("%s: abort in phase %s did not end %0d (ended %0d after phase %s)", what,
+                            phase_name(phase), status, o.status_seen, phase_name(o.abort_phase)));
+    endtask
+
+    task test_phases();
+      bpd_occ_item item;
+      bpd_occ o;
+      int hits_before;
+      apb.write(`BPD_REG_IRQ_ENABLE, 32'h1F);
+      phase_contexts();
+
+      // Streaming, no core busy
+      item = plain_occ(0);
+      hits_before = sb.outcome_hits[`BPD_ST_ABORTED][PH_STREAMING];
+      send_with_write(item, 20, ctx_reg(0, `BPD_CTX_CMD), 32'h2);
+      drain();
+      expect_that(sb.outcome_hits[`BPD_ST_ABORTED][PH_STREAMING] > hits_before, "abort while streaming");
+
+      // Expanding: Y of slot 159 takes 160 cycles, the occasion 36 beats
+      item = plain_occ(4, 159);
+      send(item);
+      abort_in_phase(seen(), PH_EXPANDING, `BPD_ST_ABORTED, "slot 159 expansion");
+
+      // Waiting behind six N = 512 jobs of context 1
+      stream.send(plain_occ(1));
+      item = plain_occ(0);
+      send(item);
+      hits_before = sb.abort_core_hits[0];
+      abort_in_phase(seen(), PH_WAITING, `BPD_ST_ABORTED, "occasion behind another context");
+      expect_that(sb.abort_core_hits[0] > hits_before, "abort of a waiting occasion with a core busy");
+
+      // Decoding on both cores, then on one
+      send(plain_occ(0));
+      o = seen();
+      hits_before = sb.abort_core_hits[2];
+      while (!o.closed && (sb.cores_busy(0) < 2 || o.loaded < 3)) cycles(1);
+      abort_in_phase(o, PH_DECODING, `BPD_ST_ABORTED, "three jobs on two cores");
+      expect_that(sb.abort_core_hits[2] > hits_before, "abort with both cores on the context");
+      send(plain_occ(5));
+      o = seen();
+      hits_before = sb.abort_core_hits[1];
+      while (!o.closed && sb.cores_busy(5) < 1) cycles(1);
+      abort_in_phase(o, PH_DECODING, `BPD_ST_ABORTED, "one AL 16 job");
+      expect_that(sb.abort_core_hits[1] > hits_before, "abort with one core on the context");
+
+      // Retiring: a jobless occasion behind decodes, and records in the
+      // queue while m_axis is held
+      stream.send(plain_occ(1));
+      send(plain_occ(3));
+      abort_in_phase(seen(), PH_RETIRING, `BPD_ST_ABORTED, "jobless occasion behind decodes");
+      hold_records();
+      send(plain_occ(3));
+      cycles(60);
+      abort_in_phase(seen(), PH_RETIRING, `BPD_ST_COMPLETE, "jobless record in the queue");
+      hold_records();
+      item = plain_occ(0);
+      item.cut(20);
+      send(item);
+      cycles(60);
+      abort_in_phase(seen(), PH_RETIRING, `BPD_ST_MALFORMED, "malformed record in the queue");
+
+      // Queue full: four detection records fill it, or three and an
+      // occasion record, and two more beats
+      hold_records();
+      stream.send(filler(4));
+      send(plain_occ(3));
+      while (!sb.recq_full) cycles(1);
+      abort_in_phase(seen(), PH_QUEUE_FULL, `BPD_ST_ABORTED, "jobless occasion behind a full queue");
+      hold_records();
+      stream.send(filler(3));
+      o = find_occ(2, tags[2] - 1);
+      send(plain_occ(3));
+      while (!sb.recq_full) cycles(1);
+      abort_in_phase(o, PH_QUEUE_FULL, `BPD_ST_COMPLETE, "occasion record in a full queue");
+      hold_records();
+      stream.send(filler(3));
+      item = plain_occ(0);
+      item.stretch(3);
+      send(item);
+      while (!sb.recq_full) cycles(1);
+      abort_in_phase(seen(), PH_QUEUE_FULL, `BPD_ST_MALFORMED, "malformed record in a full queue");
+
+      // A malformed occasion alone, and one that decodes on every context
+      item = plain_occ(0);
+      item.cut(1);
+      send(item);
+      for (int ctx = 0; ctx < 6; ctx++) begin
+        send(plain_occ(ctx));
+        drain();
+        expect_that(seen().status_seen == `BPD_ST_COMPLETE,
+                    $sformatf("context %0d after the aborts", ctx));
+      end
+    endtask
+
+    // Abort while a job of the occasion is in the front end. The slot must
+    // be free once the ABORTED record has left, whatever the front end
+    // still reads from the buffer.
+    task test_abort_slot();
+      bit [31:0] value;
+      phase_contexts();
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b1;
+      for (int round = 0; round < 3; round++) begin
+        bpd_occ o;
+        longint released = -1, owned = -1;
+        send(plain_occ(0));
+        o = seen();
+        while (!o.closed && o.issued < round + 1) cycles(1);
+        cycles(1);
+        expect_that(o.issued > o.loaded, $sformatf("job %0d not in the front end", round));
+        apb.command(0, 0, 1);
+        while (!o.closed) cycles(1);
+        cycles(4);
+        for (int t = 0; t < 10 && released < 0; t++) begin
+          apb.read(`BPD_REG_BUSY, value);
+          if (value[3:0] == 0) released = sb.cycle - o.close_cycle;
+          else begin
+            owned = sb.cycle - o.close_cycle;
+            cycles(50);
+          end
+        end
+        $display("abort_slot: round %0d, BUSY shows the slot owned %0d and free %0d cycles after the ABORTED record",
+                 round, owned, released);
+        drain();
+      end
+      sink.manual = 0;
+    endtask
+
+    // Reset once the occasion is in the phase; the contexts come back
+    // disabled, so each round configures them again
+    task test_reset_phase();
+      bpd_occ_item item;
+      bpd_occ o;
+      for (int phase = PH_IDLE; phase <= PH_QUEUE_FULL; phase++) begin
+        int hits_before = sb.reset_hits[phase];
+        phase_contexts();
+        traffic_done = 0;
+        case (phase)
+          PH_IDLE: traffic_done = 1;
+          PH_STREAMING: begin
+            item = plain_occ(0);
+            fork
+              begin
+                stream.send(item);
+                traffic_done = 1;
+              end
+            join_none
+            while (sb.current == null || sb.current.beats < 30) cycles(1);
+          end
+          PH_EXPANDING: begin
+            send(plain_occ(4, 159));
+            wait_phase(seen(), phase, "slot 159 expansion");
+          end
+          PH_WAITING: begin
+            stream.send(plain_occ(1));
+            send(plain_occ(0));
+            wait_phase(seen(), phase, "occasion behind another context");
+          end
+          PH_DECODING: begin
+            send(plain_occ(0));
+            wait_phase(seen(), phase, "three jobs");
+            cycles($urandom_range(0, 100));
+          end
+          PH_RETIRING: begin
+            stream.send(plain_occ(1));
+            send(plain_occ(3));
+            wait_phase(seen(), phase, "jobless occasion behind decodes");
+          end
+          default: begin
+            hold_records();
+            stream.send(filler(4));
+            send(plain_occ(3));
+            while (!sb.recq_full) cycles(1);
+            wait_phase(seen(), phase, "jobless occasion behind a full queue");
+          end
+        endcase
+        traffic_done = 1;
+        reset_pulse(3);
+        cycles(4);
+        release_records();
+        expect_that(sb.reset_hits[phase] > hits_before,
+                    $sformatf("reset did not meet an occasion in phase %s", phase_name(phase)));
+      end
+      phase_contexts();
+      for (int ctx = 0; ctx < 6; ctx++) send(plain_occ(ctx));
+      drain();
+      expect_that(seen().status_seen == `BPD_ST_COMPLETE, "occasion after the resets");
+    endtask
+
+    // List sizes 1 to 8, each RNTI index, both set types with and without
+    // the UE RNTI in the scrambling, every CORESET index mod 3, slots 0 and
+    // 159
+    task test_list_rnti();
+      for (int lsize = 1; lsize <= 8; lsize++) begin
+        bpd_ctx_cfg c = cfg_basic(16);
+        bpd_occ_item item;
+        int slotnum = (lsize % 2) ? 0 : 159;
+        int placed;
+        c.lsize = lsize;
+        c.coreset = lsize % 3;
+        c.ue_rnti = 16'(16'h2000 + 977 * lsize);
+        c.rnti = '{16'h4601, 16'hFFFF, 16'h1234, 16'hABCD};
+        c.rnti_en = 4'b1111;
+        c.set_en = '{1, 1};
+        c.set_ue = '{0, 1};
+        c.set_scramble = '{lsize[0], lsize[1]};
+        c.set_rntis = '{4'b1111, 4'b1111};
+        c.m[0] = '{0, 0, 1, 0, 0};
+        c.m[1] = '{0, 2, 0, 1, 0};
+        configure(0, c);
+        item = new_occ(0, slotnum, 0.5);
+        item.place(sb.model.active[0], 0, c.rnti[(lsize - 1) % 4], 16, 1.0);
+        placed = item.place_random(sb.model.active[0], 1, 16, 1.0);
+        item.frame();
+        send(item);
+        drain();
+        expect_that(seen().dets == 1 + placed,
+                    $sformatf("list size %0d: %0d detections of %0d DCIs", lsize, seen().dets,
+                              1 + placed));
+      end
     endtask
   endclass
 
