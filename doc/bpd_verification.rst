@@ -205,9 +205,6 @@ retarget      the same traffic over four contexts without and with a commit of
               (``+long`` runs 1,000 occasions instead of 150)
 ============  ==================================================================
 
-Some cross bins of the malformed coverage cannot be hit: TUSER needs two
-beats, EARLY cannot be exact or long, and LATE is always long.
-
 The second set of tests closes what the first left to the end of a test:
 
 ==============  ================================================================
@@ -244,11 +241,107 @@ reset_mid       reset in the middle of a record, a streaming occasion and
 
 The 96-cycle abort deadline is checked in every test wherever
 ``m_axis_tready`` stays high from the CMD write to the last ABORTED record.
-The malformed reason crossed with the occasion length (one beat, short, exact,
-long) is a covergroup of the scoreboard. Its 14 reachable cells are hit by
-``malformed``. Six cells cannot be hit: TUSER needs a second beat, an EARLY
-occasion is always short, and a LATE occasion is always long (a one-beat
-occasion is EARLY, because the shortest occasion is nine beats).
+
+A third set aims at the cover points below:
+
+==============  ================================================================
+Test            Covers
+==============  ================================================================
+malformed_ncce  every reason against one beat, 9·N\ :sub:`CCE` − 1, 9·N\
+                :sub:`CCE` and 9·N\ :sub:`CCE` + 1 beats at N\ :sub:`CCE` 1, 7,
+                16, 60 and 135, each N\ :sub:`CCE` closed by an occasion that
+                decodes
+phases          an abort in every phase: streaming, expanding (slot 159),
+                waiting behind another context's decodes, decoding on both
+                cores and on one, and retiring and queue full, both before the
+                occasion's record is queued (it ends ABORTED) and after (its
+                COMPLETE or MALFORMED record is sent unchanged), with
+                ``m_axis_tready`` held low; then every context decodes
+reset_phase     a reset with no occasion and one in each phase, with the
+                contexts configured again after each
+list_rnti       list sizes 1 to 8, a DCI under each RNTI index, both set types
+                with and without the UE RNTI in the scrambling, every CORESET
+                index mod 3, slots 0 and 159
+abort_slot      aborts while a job of the occasion is in the front end, with
+                BUSY read until the slot is free. It fails today and is listed
+                in ``dv/known_issues.txt``: the slot is still owned 113 cycles
+                after the ABORTED record has left, and reads free only after
+                166 to 219 cycles
+==============  ================================================================
+
+``phases`` and ``reset_phase`` check that each abort or reset met the phase
+it aims at, and ``malformed_ncce`` that each occasion ended with the reason it
+aims at, so a change of timing in the design shows up as a failure rather than
+as a missed bin.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups sit in the scoreboard and are sampled from what the ledger
+has checked. ``dv/bpd_tb/cover_points.txt`` lists every cover point, and
+``dv/bpd_tb/cover_waivers.txt`` gives the reason for each bin that cannot be
+hit. Verilator collects them with ``--coverage-user``. It ignores ``binsof``
+and ``ignore_bins``, so the crosses are plain and every impossible cell stays
+a bin with a waiver.
+
+============  =========================================  =========================================
+Covergroup    Sampled on                                 Points
+============  =========================================  =========================================
+cg_malformed  every malformed occasion at its ``tlast``  reason, N\ :sub:`CCE` (1, 2 to 15, 16,
+                                                         17 to 134, 135), length against 9·N\
+                                                         :sub:`CCE` beats (one beat, short,
+                                                         exact, long), reason × N\ :sub:`CCE`,
+                                                         reason × length
+cg_outcome    every occasion record of an occasion that  status, phase, status × phase
+              an abort or a framing error met
+cg_ratematch  every job of a COMPLETE occasion           mode, AL, N, mode × AL, mode × N
+cg_set        every job of a COMPLETE occasion           set type, UE RNTI in the scrambling,
+                                                         type × scrambling
+cg_decode     every COMPLETE occasion with a job         list size 1 to 8
+cg_hash       every COMPLETE occasion with a job of a    CORESET index mod 3, slot (0, 1 to 158,
+              UE-specific set                            159)
+cg_detection  every detection record                     RNTI index 0 to 3
+cg_search     every occasion record with a non-zero      skip, merge, duplicate, overflow
+              count
+cg_commit     every COMMIT write                         accepted and each refusal reason
+cg_abort      every abort that finds an occasion         cores with a job of the context loaded
+                                                         or running (0, 1, 2)
+cg_reset      every reset, once per open occasion        phase, or idle when no occasion is open
+============  =========================================  =========================================
+
+The ports show only whether an occasion streams. For the other phases the
+testbench connects ``bpd_probe_if`` to unit ports of the design description:
+``occ_start`` with its slot and buffer at bpd_ingest, ``exp_done`` with its
+buffer at bpd_search, ``fe_start``, ``fe_jd`` and ``ld_done`` at bpd_seq, the
+cores' ``res_valid``, ``res_ready`` and ``res_jd_flat`` at bpd_post, and
+``full`` of the record queue in bpd_post. The scoreboard ties an occasion to
+its slot and buffer at its first beat and classifies it in the cycle of an
+abort write or a reset:
+
+==========  ===================================================================
+Phase       Condition
+==========  ===================================================================
+streaming   from the first beat to the ``tlast`` beat, both included
+expanding   past ``tlast`` and well formed, with no ``exp_done`` for its buffer
+waiting     expanded, jobs left, and none of them in the front end or a core
+decoding    a job of it between ``fe_start`` and its result handshake at
+            bpd_post
+retiring    every job handed to bpd_post (or malformed, or aborted while
+            streaming), and the occasion record not yet sent
+queue full  as retiring, while the record queue is full
+==========  ===================================================================
+
+A malformed occasion that no abort meets counts in the streaming phase, where
+its framing error is found. The probe only classifies. Its one check is that
+``occ_start`` comes with every first beat, because the slot and buffer of an
+occasion are taken from it.
+
+Of the 168 bins, 24 are waived. Six are cells of reason × length (a tuser
+change needs a second beat, an early occasion is always short and a late one
+always long), seven are cells of status × phase (an abort before the record is
+queued always ends the occasion ABORTED, and a malformed occasion is never
+expanded or decoded), and eleven are cells of mode × AL and mode × N that the
+code length and mode rules exclude.
 
 Error rates
 -----------
