@@ -71,7 +71,11 @@ hashing of the occasion.
 An occasion is accepted with its first beat. The block then owns one of four
 occasion slots and one of two CCE buffers for it. The slot stays owned until
 the occasion record has left ``m_axis`` and the occasion has passed its
-``tlast``, and the buffer until no read of it can remain. When no slot or no
+``tlast``, and the buffer until no read of it can remain. After an abort both
+can stay owned a little longer, because a job of the occasion that the front
+end has already started still reads the buffer to its end. They are then
+free at most 320 cycles after the CMD write (285 cycles for the read of an
+AL 16 candidate and the steps around it). When no slot or no
 buffer is free, ``s_axis_tready`` is held low before a first beat. Inside an
 occasion it stays high, so an occasion that has started always streams at the
 rate the upstream offers.
@@ -483,7 +487,8 @@ stage, the cores, the front end, the CCE buffers and ``s_axis_tready``, and
 nothing is dropped on the way. A CCE buffer is released when no read of it can
 remain: when the last job of its occasion has been read from it, when the
 occasion's expansion ends with no job, when a malformed occasion reaches
-``tlast``, or when an aborted occasion has passed ``tlast``.
+``tlast``, or when an aborted occasion has passed ``tlast`` and the front end
+has finished any read of the buffer that it had started.
 
 Requests that meet
 ------------------

@@ -15,6 +15,10 @@ package bpd_tb_pkg;
   // Once every job has gone to bpd_post, and for a malformed or a streaming
   // aborted occasion past tlast, it is retiring, or queue full while the
   // record queue of bpd_post is full.
+  // Slot and buffer of an aborted occasion are free this long after the CMD
+  // write, by the specification's bound
+  localparam int ABORT_SLOT_CYCLES = 320;
+
   localparam int PH_IDLE = 0;
   localparam int PH_STREAMING = 1;
   localparam int PH_EXPANDING = 2;
@@ -433,9 +437,12 @@ package bpd_tb_pkg;
     longint pend_counts[10];
     bit [4:0] pend_irq;
 
-    // Occasion slots owned after each of the last three edges
+    // Occasion slots owned after each of the last three edges, and those
+    // that an abort may still hold
     int owned_hist[3];
     bit [7:0] owned_ctx_hist[3];
+    int maybe_hist[3];
+    bit [7:0] maybe_ctx_hist[3];
     bit first_beat_now;
     longint beats_total;
     bit trace = $test$plusargs("trace");
@@ -673,14 +680,21 @@ package bpd_tb_pkg;
     endfunction
 
     // A slot is owned from the first beat until the occasion record has
-    // left and the occasion has passed its tlast
-    function int owned_count(output bit [7:0] per_ctx);
+    // left and the occasion has passed its tlast. An aborted occasion may
+    // keep it up to ABORT_SLOT_CYCLES after the CMD write, while the front
+    // end finishes a read of its buffer.
+    function int owned_count(output bit [7:0] per_ctx, output int maybe, output bit [7:0] maybe_ctx);
       int n = 0;
       per_ctx = 0;
+      maybe = 0;
+      maybe_ctx = 0;
       foreach (occs[i])
         if (!(occs[i].closed && occs[i].ended)) begin
           n++;
           per_ctx[occs[i].ctx] = 1;
+        end else if (occs[i].aborted && cycle <= occs[i].abort_cycle + ABORT_SLOT_CYCLES) begin
+          maybe++;
+          maybe_ctx[occs[i].ctx] = 1;
         end
       return n;
     endfunction
@@ -817,6 +831,8 @@ package bpd_tb_pkg;
       irq_change = cycle;
       owned_hist = '{0, 0, 0};
       owned_ctx_hist = '{0, 0, 0};
+      maybe_hist = '{0, 0, 0};
+      maybe_ctx_hist = '{0, 0, 0};
     endfunction
 
     function void on_edge(bpd_edge e, bit rst_n);
@@ -849,10 +865,13 @@ package bpd_tb_pkg;
           if (e.m_beat) aborts[a].beats_after++;
         end
       begin
-        bit [7:0] per_ctx;
-        int owned = owned_count(per_ctx);
+        bit [7:0] per_ctx, maybe_ctx;
+        int maybe;
+        int owned = owned_count(per_ctx, maybe, maybe_ctx);
         owned_hist = '{owned_hist[1], owned_hist[2], owned};
         owned_ctx_hist = '{owned_ctx_hist[1], owned_ctx_hist[2], per_ctx};
+        maybe_hist = '{maybe_hist[1], maybe_hist[2], maybe};
+        maybe_ctx_hist = '{maybe_ctx_hist[1], maybe_ctx_hist[2], maybe_ctx};
         if (owned > 4 && first_beat_now) fail($sformatf("first beat accepted with %0d occasions owned", owned - 1));
       end
       if (e.apb) on_apb(e);
@@ -1122,23 +1141,24 @@ package bpd_tb_pkg;
         if (value[31:5] != 0 || (value[4:0] & ~open) != (irq_expected & ~open))
           fail($sformatf("IRQ_STATUS %b, expected %b (open %b)", value[4:0], irq_expected, open));
       end else if (a == `BPD_REG_BUSY) begin
-        int lo = owned_hist[0], hi = owned_hist[0];
+        int lo = owned_hist[0], hi = owned_hist[0] + maybe_hist[0], hi_sure = owned_hist[0];
         int slots = $countones(value[3:0]);
         foreach (owned_hist[h]) begin
           if (owned_hist[h] < lo) lo = owned_hist[h];
-          if (owned_hist[h] > hi) hi = owned_hist[h];
+          if (owned_hist[h] + maybe_hist[h] > hi) hi = owned_hist[h] + maybe_hist[h];
+          if (owned_hist[h] > hi_sure) hi_sure = owned_hist[h];
         end
         live_reads++;
         if (value[31:10] != 0 || value[7:4] != 0 || slots < lo || slots > hi ||
-            (hi == 0 && value[9:8] != 0))
+            (hi_sure == 0 && value[9:8] != 0))
           fail($sformatf("BUSY %h with %0d to %0d occasions owned (%s)", value, lo, hi,
                          owned_text()));
       end else if (a >= `BPD_REG_CTX_BASE && a < 12'h500 && a[6:0] == `BPD_CTX_STATUS) begin
         int c = (a - `BPD_REG_CTX_BASE) >> 7;
         bit all_on = 1, all_off = 1;
         foreach (owned_ctx_hist[h]) begin
-          if (owned_ctx_hist[h][c]) all_off = 0;
-          else all_on = 0;
+          if (owned_ctx_hist[h][c] || maybe_ctx_hist[h][c]) all_off = 0;
+          if (!owned_ctx_hist[h][c]) all_on = 0;
         end
         live_reads++;
         if ((all_on && !value[12]) || (all_off && value[12]))

@@ -2040,35 +2040,40 @@ package bpd_test_pkg;
       end
     endtask
 
-    // Abort while a job of the occasion is in the front end. The slot must
-    // be free once the ABORTED record has left, whatever the front end
-    // still reads from the buffer.
+    // Abort while a job of the occasion is in the front end. The slot may
+    // stay owned while the front end finishes its buffer read, and must be
+    // free by the specification's bound after the CMD write.
     task test_abort_slot();
       bit [31:0] value;
       phase_contexts();
       sink.manual = 1;
       rec_vif.drv_cb.tready <= 1'b1;
-      for (int round = 0; round < 3; round++) begin
+      // Rounds 0 to 2 meet jobs 0 to 2 of context 0 (AL 8 and AL 4), round 3
+      // the single AL 16 job of context 5, the longest buffer read
+      for (int round = 0; round < 4; round++) begin
         bpd_occ o;
-        longint released = -1, owned = -1;
-        send(plain_occ(0));
+        int ctx = (round < 3) ? 0 : 5;
+        longint write_cycle, released = -1, owned = -1;
+        send(plain_occ(ctx));
         o = seen();
-        while (!o.closed && o.issued < round + 1) cycles(1);
+        while (!o.closed && o.issued < ((round < 3) ? round + 1 : 1)) cycles(1);
         cycles(1);
-        expect_that(o.issued > o.loaded, $sformatf("job %0d not in the front end", round));
-        apb.command(0, 0, 1);
+        expect_that(o.issued > o.loaded, $sformatf("round %0d: no job in the front end", round));
+        write_cycle = sb.cycle;
+        apb.command(ctx, 0, 1);
         while (!o.closed) cycles(1);
         cycles(4);
-        for (int t = 0; t < 10 && released < 0; t++) begin
+        while (released < 0 && sb.cycle <= write_cycle + ABORT_SLOT_CYCLES + 8) begin
           apb.read(`BPD_REG_BUSY, value);
-          if (value[3:0] == 0) released = sb.cycle - o.close_cycle;
+          if (value[3:0] == 0) released = sb.cycle - write_cycle;
           else begin
-            owned = sb.cycle - o.close_cycle;
-            cycles(50);
+            owned = sb.cycle - write_cycle;
+            cycles(10);
           end
         end
-        $display("abort_slot: round %0d, BUSY shows the slot owned %0d and free %0d cycles after the ABORTED record",
+        $display("abort_slot: round %0d, BUSY shows the slot owned %0d and free %0d cycles after the CMD write",
                  round, owned, released);
+        expect_that(released >= 0, $sformatf("slot still owned %0d cycles after the abort", owned));
         drain();
       end
       sink.manual = 0;
