@@ -1,4 +1,4 @@
-# Power grid of bpb_top with the SRAM macros
+# Power grid with the SRAM macros
 
 # Global connections
 add_global_connection -net {VDD} -pin_pattern {^VDD$} -power
@@ -30,10 +30,18 @@ add_pdn_connect -grid {core} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {core} -layers {TopMetal1 TopMetal2}
 
 # Macro grid
-# The supply pins of the macros are Metal4 bars. Metal5 stripes across each
+# The grid takes in every macro of the LEF files, which are the SRAMs of the
+# block. The supply pins of the macros are Metal4 bars. Metal5 stripes across each
 # macro pick them up and meet the TopMetal1 stripes of the core grid.
-define_pdn_grid -name {sram} -voltage_domains {CORE} -macro \
-  -cells {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_256x16_c2_bm_bist} \
+set sram_cells {}
+foreach lib [[ord::get_db] getLibs] {
+  foreach master [$lib getMasters] {
+    if {[$master getType] eq "BLOCK"} {
+      lappend sram_cells [$master getName]
+    }
+  }
+}
+define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells $sram_cells \
   -halo {2.0 2.0 2.0 2.0}
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {20.0} -offset {5.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}

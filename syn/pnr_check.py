@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Pass check of a routed bpb_top from the layout flow's reports and logs."""
+"""Pass check of a routed block from the layout flow's reports and logs."""
 
 import argparse
 import json
@@ -104,6 +104,7 @@ def main():
     parser.add_argument("--results", type=Path, required=True)
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
+    parser.add_argument("--macros", type=int, default=8, help="SRAM macros the block must hold")
     args = parser.parse_args()
 
     failures = []
@@ -155,8 +156,8 @@ def main():
     for (corner, check), value in sorted(slack.items()):
         if value < 0:
             failures.append(f"negative {check} slack at the {corner} corner")
-    if macros != 8:
-        failures.append(f"{int(macros)} macros instead of 8")
+    if macros != args.macros:
+        failures.append(f"{int(macros)} macros instead of {args.macros}")
     for failure in failures:
         print(f"pnr: FAIL {failure}")
     if failures:
