@@ -12,6 +12,8 @@ PNR_DIR ?= $(FLOW_BUILD)/pnr
 PNR_CORES ?= 4
 PNR_PLATFORM := ihp-sg13g2
 PNR_VARIANT ?= base
+PNR_MACRO_COUNT ?= 8
+PNR_FLOW_ENV ?=
 PNR_WORK = $(abspath $(PNR_DIR))
 PNR_RESULTS = $(PNR_WORK)/results/$(PNR_PLATFORM)/$(SYNTH_TOP)/$(PNR_VARIANT)
 PNR_REPORTS = $(PNR_WORK)/reports/$(PNR_PLATFORM)/$(SYNTH_TOP)/$(PNR_VARIANT)
@@ -21,7 +23,8 @@ PNR_LOGS = $(PNR_WORK)/logs/$(PNR_PLATFORM)/$(SYNTH_TOP)/$(PNR_VARIANT)
 # copied in as its 1_2_yosys.v and 1_2_yosys.sdc and marked old with -o, so it
 # starts from 1_synth.
 # MAKEFLAGS is cleared so that our command-line variables stay out of the flow.
-PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+# PNR_FLOW_ENV holds settings of laypnr's own that the stock flow does not know.
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(PNR_FLOW_ENV) \
   $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   WORK_HOME=$(PNR_WORK) \
@@ -53,4 +56,25 @@ pnr-layout:
 
 pnr-check:
 	@python3 $(PNR_CHECK) --results $(PNR_RESULTS) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+	  --macros $(PNR_MACRO_COUNT) \
 	  | tee $(PNR_WORK)/check.txt
+
+# PDCCH decoder
+# The same steps on bpd_top, with its own synthesis, config and work folder.
+# laypnr's clock tree takes up to a tenth of the period as skew unless
+# -max_skew bounds it, and hold repair pays for all of that. syn/bpd_config.mk
+# adds PNR_CTS_ARGS to its CTS_ARGS.
+BPD_PNR_VARS = SYNTH_TOP=bpd_top SYNTH_FILELIST=rtl/bpd_top.f SYNTH_SDC=syn/bpd_top.sdc \
+  SYNTH_DIR=$(FLOW_BUILD)/synth-bpd BPB_MACROS="$(BPD_MACROS)" \
+  PNR_CONFIG=syn/bpd_config.mk PNR_DIR=$(FLOW_BUILD)/pnr-bpd PNR_MACRO_COUNT=6 \
+  PNR_FLOW_ENV="PNR_CTS_ARGS='-max_skew 0.3'"
+
+.PHONY: pnr-bpd pnr-bpd-layout pnr-bpd-check
+pnr-bpd:
+	@$(MAKE) --no-print-directory pnr $(BPD_PNR_VARS)
+
+pnr-bpd-layout:
+	@$(MAKE) --no-print-directory pnr-layout $(BPD_PNR_VARS)
+
+pnr-bpd-check:
+	@$(MAKE) --no-print-directory pnr-check $(BPD_PNR_VARS)
