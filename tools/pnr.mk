@@ -61,12 +61,16 @@ pnr-check:
 
 # PDCCH decoder
 # The same steps on bpd_top, with its own synthesis, config and work folder.
+# The work folder is BPD_PNR_DIR, because PNR_DIR on the command line does not
+# reach the inner make, and pnr-layout empties its folder first.
+BPD_PNR_DIR ?= $(FLOW_BUILD)/pnr-bpd
+
 # laypnr's clock tree takes up to a tenth of the period as skew unless
 # -max_skew bounds it, and hold repair pays for all of that. syn/bpd_config.mk
 # adds PNR_CTS_ARGS to its CTS_ARGS.
 BPD_PNR_VARS = SYNTH_TOP=bpd_top SYNTH_FILELIST=rtl/bpd_top.f SYNTH_SDC=syn/bpd_top.sdc \
   SYNTH_DIR=$(FLOW_BUILD)/synth-bpd BPB_MACROS="$(BPD_MACROS)" \
-  PNR_CONFIG=syn/bpd_config.mk PNR_DIR=$(FLOW_BUILD)/pnr-bpd PNR_MACRO_COUNT=6 \
+  PNR_CONFIG=syn/bpd_config.mk PNR_DIR=$(BPD_PNR_DIR) PNR_MACRO_COUNT=6 \
   PNR_FLOW_ENV="PNR_CTS_ARGS='-max_skew 0.3'"
 
 .PHONY: pnr-bpd pnr-bpd-layout pnr-bpd-check
