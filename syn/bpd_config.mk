@@ -39,9 +39,10 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Clock tree
 # Leaf clusters are kept to 30 sinks within 60 um, so that the last level of
 # the tree adds only a few tens of picoseconds of skew between neighbours.
-# Tree buffers go at most 200 um apart, because long trunks with slow edges
-# differ most between the slow and the fast corner, and that difference shows
-# up as skew at the fast corner, where hold is tightest.
+# Tree buffers go at most 200 um apart. The released layout was made with this
+# limit, but the tree step rerun alone on the same placement without it gave
+# 21 levels instead of 69, 2.9 ns of insertion delay instead of 4.9 ns and
+# 106 ps of skew instead of 176 ps, so the limit is a candidate to drop.
 export CTS_CLUSTER_SIZE = 30
 export CTS_CLUSTER_DIAMETER = 60
 export CTS_BUF_DISTANCE = 200
