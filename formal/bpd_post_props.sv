@@ -153,7 +153,6 @@ module bpd_post_props (
   logic [OCC_W-1:0] res_slot [CORES];
   logic [JOB_W-1:0] res_job [CORES];
   logic [CORES-1:0] res_cancelled;
-  logic [CORES-1:0] res_detected;
 
   always @(*) begin
     for (int c = 0; c < CORES; c++) begin
@@ -161,30 +160,30 @@ module bpd_post_props (
       res_slot[c] = res_jd_flat[c*JD_W+:OCC_W];
       res_job[c] = res_jd_flat[c*JD_W+2+:JOB_W];
       res_cancelled[c] = res_data_flat[c*RES_W+`BPD_RES_CANCELLED];
-      res_detected[c] = res_data_flat[c*RES_W+`BPD_RES_DETECTED];
     end
   end
 
-  // Next job to issue: the oldest well-formed slot, not aborted, whose
-  // outcome has gone to bpd_post and that has jobs left
-  logic [SLOTS-1:0] can_issue;
+  // Next job to issue: bpd_seq feeds the oldest occasion that is not aborted
+  // and still has jobs to issue, and waits until its outcome has gone to
+  // bpd_post
+  logic [SLOTS-1:0] unissued;
   logic [SLOTS-1:0] issue_first;
   logic [OCC_W-1:0] issue_slot;
   logic issue_any;
 
   always @(*) begin
     for (int s = 0; s < SLOTS; s++) begin
-      can_issue[s] = owed[s] && info[s] && !malformed[s] && !hit[s] && issued[s] < jobs[s];
+      unissued[s] = owed[s] && !hit[s] && !(info[s] && (malformed[s] || issued[s] == jobs[s]));
     end
-    issue_first = can_issue;
+    issue_first = unissued;
     for (int s = 0; s < SLOTS; s++) begin
       for (int k = 0; k < SLOTS; k++) begin
-        if (can_issue[k] && older[k*SLOTS+s]) issue_first[s] = 1'b0;
+        if (unissued[k] && older[k*SLOTS+s]) issue_first[s] = 1'b0;
       end
     end
     issue_slot = '0;
     for (int s = 0; s < SLOTS; s++) if (issue_first[s]) issue_slot = OCC_W'(s);
-    issue_any = |can_issue;
+    issue_any = |unissued && info[issue_slot];
   end
 
   wire issue_go = issue && issue_any && core_count[issue_core] != 2'd2;
@@ -229,6 +228,7 @@ module bpd_post_props (
       older <= '0;
       beat <= '0;
       abort_q <= 1'b0;
+      abort_ctx_q <= '0;
       take_q <= 1'b0;
       for (int c = 0; c < CORES; c++) core_count[c] <= '0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -341,7 +341,8 @@ module bpd_post_props (
     if (started) begin
       // A slot comes back once its record is sent and none of its jobs is out
       if (post_occ_push) begin
-        assume (!held[post_occ_slot] && !in_core[post_occ_slot]);
+        assume (!held[post_occ_slot] || rec_sent && rec_sent_slot == post_occ_slot);
+        assume (!in_core[post_occ_slot]);
         assume (done[post_occ_slot] == accepted[post_occ_slot]);
       end
       // One outcome per occasion, after its push. A malformed one has no job.
@@ -466,69 +467,265 @@ module bpd_post_props (
   end
 `endif
 
+`ifdef COVER_RECORDS
+  // Events that the bounded records task must reach
+  logic [CNT_W-1:0] cover_decoded;
+  logic [`BPD_DET_CNT_W-1:0] cover_detections;
+  logic [CNT_W-1:0] cover_duplicates;
+
+  assign cover_decoded    = m_axis_tdata[70-64:64-64];
+  assign cover_detections = m_axis_tdata[93-64:89-64];
+  assign cover_duplicates = m_axis_tdata[100-64:94-64];
+
+  always @(*) begin
+    if (started && rst_n) begin
+      cover (occ_end && status == `BPD_ST_COMPLETE && cover_decoded == 7'd2 && cover_detections != '0);
+      cover (occ_end && status == `BPD_ST_COMPLETE && cover_detections != '0);
+      cover (occ_end && det_left[side_slot] != '0);
+      cover (occ_end && status == `BPD_ST_ABORTED && cover_decoded != '0);
+      cover (occ_end && status == `BPD_ST_MALFORMED);
+      cover (occ_end && cover_duplicates != '0);
+      cover (take_q && u_dut.retire_entry_reg[RES_W+2+:JOB_W] == 6'd1 && core_count[0] == 2'd0
+          && core_count[1] == 2'd0 && accepted[take_slot] == 7'd2 && jobs[take_slot] == 7'd2);
+    end
+  end
+`endif
+
 `ifdef CHECK_ABORT
-  // An abort's records leave within ABORT_LIMIT cycles of the write, and an
-  // abort that reaches no occasion raises ev_abort_done three cycles after it
+`define CHECK_PLACES
+`endif
+`ifdef CHECK_OCCASION
+`define CHECK_PLACES
+`endif
+
+`ifdef CHECK_PLACES
+  // Where each occasion record is: listed, built and waiting in the
+  // serializer, or its last beat in the queue. The progress tasks prove
+  // these by induction with their bounds.
+  localparam int QUEUE = `BPD_REC_QUEUE_BEATS;
+  localparam int QPTR_W = $clog2(QUEUE);
+
+  wire [2:0] ser_left = u_dut.ser_left_reg;
+  wire [SIDE_W-1:0] ser_side = u_dut.ser_side_reg;
+  wire [QPTR_W:0] q_count = u_dut.u_recq.count_reg;
+  wire [SLOTS-1:0] listed = u_dut.listed_reg;
+  wire [SLOTS-1:0] pending = u_dut.abort_pend_reg;
+  logic [SLOTS-1:0] watch;
+  logic [SLOTS-1:0] in_ser;
+  logic [SLOTS-1:0] in_queue;
+  logic [SIDE_W:0] q_entry [QUEUE];
+  logic [6:0] last_pos;
+  logic [2:0] pending_count;
+  logic [2:0] none_age;
+
+  always @(*) begin
+    in_ser = '0;
+    if (ser_left != 3'd0 && ser_side[0]) in_ser[ser_side[OCC_W:1]] = 1'b1;
+    in_queue = '0;
+    last_pos = '0;
+    for (int i = 0; i < QUEUE; i++) begin
+      q_entry[i] = u_dut.u_recq.entry_reg[QPTR_W'(u_dut.u_recq.rd_ptr_reg+QPTR_W'(i))]
+          [`BPD_BEAT_W64+SIDE_W:`BPD_BEAT_W64];
+      if (i < q_count && q_entry[i][1:0] == 2'b11) begin
+        in_queue[q_entry[i][OCC_W+1:2]] = 1'b1;
+        if (watch[q_entry[i][OCC_W+1:2]]) last_pos = 7'(i);
+      end
+    end
+    pending_count = '0;
+    for (int s = 0; s < SLOTS; s++) pending_count = pending_count + 3'(pending[s]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) none_age <= '0;
+    else none_age <= {none_age[1:0], abort_q && abort_reach == '0};
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      // An abort that reaches no occasion raises ev_abort_done three cycles
+      // after the write
+      if (none_age[1]) assert (ev_abort_done);
+      if (none_age[0]) assert (u_dut.none_found_reg);
+      assert (abort_q == u_dut.abort_q_reg && abort_ctx_q == u_dut.abort_ctx_q_reg);
+
+      // Queue and serializer
+      assert (q_count <= (QPTR_W + 1)'(QUEUE));
+      assert (u_dut.u_recq.valid_reg == (q_count != '0));
+      assert (QPTR_W'(u_dut.u_recq.wr_ptr_reg - u_dut.u_recq.rd_ptr_reg) == q_count[QPTR_W-1:0]);
+      assert (ser_left <= 3'd4);
+      if (ser_left != 3'd0 && ser_side[0]) assert (ser_left <= 3'd2);
+
+      // Each pushed occasion's record is in exactly one place
+      assert ((pending & ~listed) == '0);
+      assert ((listed & ~owed) == '0);
+      assert ((listed & (in_ser | in_queue)) == '0);
+      assert ((in_ser & in_queue) == '0);
+      assert (((in_ser | in_queue) & ~owed) == '0);
+      assert ((owed & ~(listed | in_ser | in_queue)) == '0);
+      assert ((owed & ~held) == '0);
+      if (rec_sent) assert (held[rec_sent_slot] && !owed[rec_sent_slot]);
+      for (int i = 0; i < QUEUE; i++) begin
+        for (int j = 0; j < QUEUE; j++) begin
+          if (i < j && j < q_count && q_entry[i][1:0] == 2'b11 && q_entry[j][1:0] == 2'b11) begin
+            assert (q_entry[i][OCC_W+1:2] != q_entry[j][OCC_W+1:2]);
+          end
+        end
+      end
+
+      // The age matrix orders the listed slots
+      for (int a = 0; a < SLOTS; a++) begin
+        if (listed[a]) assert (!u_dut.older_reg[a*SLOTS+a]);
+        for (int b = 0; b < SLOTS; b++) begin
+          if (a != b && listed[a] && listed[b]) begin
+            assert (u_dut.older_reg[a*SLOTS+b] != u_dut.older_reg[b*SLOTS+a]);
+            for (int c = 0; c < SLOTS; c++) begin
+              if (c != a && c != b && listed[c] && u_dut.older_reg[a*SLOTS+b]
+                  && u_dut.older_reg[b*SLOTS+c]) begin
+                assert (u_dut.older_reg[a*SLOTS+c]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef CHECK_ABORT
+  // An abort's occasion records leave within ABORT_LIMIT cycles of the
+  // write, with m_axis_tready high and no other abort from the write on
   logic track_on;
   logic [6:0] track_age;
   logic [SLOTS-1:0] track_set;
-  logic [2:0] none_age;
+  wire track_go = abort_valid && track && !track_on;
 
-  always @(*) assume (m_axis_tready);
+  assign watch = track_set;
+
+  always @(*) begin
+    if (track_go || track_on) assume (m_axis_tready);
+    if (track_on) assume (!abort_valid);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       track_on <= 1'b0;
       track_age <= '0;
       track_set <= '0;
-      none_age <= '0;
     end else begin
       if (track_on && track_age != 7'h7f) track_age <= track_age + 1'b1;
       if (track_on && track_age == 7'd1) track_set <= abort_reach;
       for (int s = 0; s < SLOTS; s++) begin
         if (occ_end && side_slot == OCC_W'(s)) track_set[s] <= 1'b0;
       end
-      if (abort_valid && track && !track_on) begin
+      if (track_on && track_age > 7'd1 && track_set == '0) track_on <= 1'b0;
+      if (track_go) begin
         track_on <= 1'b1;
         track_age <= 7'd1;
         track_set <= '0;
       end
-      none_age <= {none_age[1:0], abort_q && abort_reach == '0};
+    end
+  end
+
+  // Cycles left, an upper bound that falls by one or more every cycle. While
+  // an ABORTED record of the abort is pending, ahead of it are the queue, the
+  // serializer, the retire register (load and four beats) and every pending
+  // ABORTED record (load and two beats), and one more cycle while the queue
+  // is empty, because its output is registered.
+  logic [6:0] left;
+
+  always @(*) begin
+    if (|(track_set & pending)) begin
+      left = 7'(q_count) + 7'(ser_left) + 7'(u_dut.retire_valid_reg) * 7'd5
+          + 7'(pending_count) * 7'd3 + 7'(q_count == '0);
+    end else if (|(track_set & in_ser)) begin
+      left = 7'(q_count) + 7'(ser_left) + 7'(q_count == '0);
+    end else begin
+      left = last_pos;
     end
   end
 
   always @(*) begin
     if (started && rst_n) begin
       if (track_on && track_age > 7'(`ABORT_LIMIT)) assert (track_set == '0);
-      if (none_age[1]) assert (ev_abort_done);
+      if (!track_on) assert (track_set == '0);
+      if (track_on) assert (track_age != 7'd0);
+      if (track_on && track_age > 7'd1) begin
+        assert ((track_set & ~(pending | in_ser | in_queue)) == '0);
+        if (track_set != '0) assert (track_age + left <= 7'(`ABORT_LIMIT));
+      end
     end
   end
 `endif
 
 `ifdef CHECK_OCCASION
-  // With no abort, a well-formed occasion's record leaves within
-  // OCCASION_LIMIT cycles of the first cycle in which every result of it and
-  // of every older occasion has been handed to bpd_post
+  // A well-formed occasion's record leaves within OCCASION_LIMIT cycles of
+  // the first cycle in which every result of it and of every older occasion
+  // has been handed to bpd_post and no job of an aborted occasion is out,
+  // with m_axis_tready high and no abort from then on
+  localparam int SEQ = 4;
+
+  // Jobs of each core in issue order: its result buffer, then the core
+  logic [OCC_W-1:0] seq_slot [CORES][SEQ];
+  logic [JOB_W-1:0] seq_job [CORES][SEQ];
+  logic seq_valid [CORES][SEQ];
+  logic seq_cancelled [CORES][SEQ];
+  logic [RES_W+JOB_W+1:0] rb_entry [CORES][2];
+  logic [3:0] entries [SLOTS];
+  logic [2:0] buffered [SLOTS];
+  logic [SLOTS-1:0] hit_out;
+  logic [SLOTS-1:0] hit_near;
   logic [SLOTS-1:0] ready_set;
-  logic track_on;
-  logic [OCC_W-1:0] track_occ;
-  logic [6:0] track_age;
 
   always @(*) begin
-    assume (m_axis_tready && !abort_valid);
+    hit_out = '0;
+    hit_near = hit | abort_reach;
     for (int s = 0; s < SLOTS; s++) begin
-      ready_set[s] = !owed[s] || info[s] && (malformed[s] || accepted[s] == jobs[s]);
+      entries[s] = '0;
+      buffered[s] = '0;
+    end
+    for (int c = 0; c < CORES; c++) begin
+      for (int i = 0; i < 2; i++) begin
+        rb_entry[c][i] = u_dut.rb_entry_reg[c*2+int'(u_dut.rb_rd_reg[c]^1'(i))][RES_W+JOB_W+1:0];
+      end
+      for (int i = 0; i < SEQ; i++) begin
+        if (i < u_dut.rb_count_reg[c]) begin
+          seq_valid[c][i] = 1'b1;
+          seq_slot[c][i] = rb_entry[c][i][RES_W+:OCC_W];
+          seq_job[c][i] = rb_entry[c][i][RES_W+2+:JOB_W];
+          seq_cancelled[c][i] = rb_entry[c][i][`BPD_RES_CANCELLED];
+          buffered[seq_slot[c][i]] = buffered[seq_slot[c][i]] + 3'd1;
+        end else begin
+          seq_valid[c][i] = (i - u_dut.rb_count_reg[c]) < core_count[c];
+          seq_slot[c][i] = core_q[c][(i-u_dut.rb_count_reg[c])&1][JOB_W+:OCC_W];
+          seq_job[c][i] = core_q[c][(i-u_dut.rb_count_reg[c])&1][JOB_W-1:0];
+          seq_cancelled[c][i] = 1'b0;
+        end
+        if (seq_valid[c][i]) begin
+          if (hit_near[seq_slot[c][i]]) hit_out[seq_slot[c][i]] = 1'b1;
+          else entries[seq_slot[c][i]] = entries[seq_slot[c][i]] + 4'd1;
+        end
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      ready_set[s] = !owed[s] || info[s] && !hit[s]
+          && (malformed[s] || issued[s] == jobs[s] && !in_core[s]);
     end
   end
 
+  logic track_on;
+  logic [OCC_W-1:0] track_occ;
+  logic [6:0] track_age;
   logic track_start;
 
   always @(*) begin
-    track_start = track && !track_on && owed[track_slot] && info[track_slot]
-        && !malformed[track_slot] && ready_set[track_slot];
+    track_start = track && !track_on && owed[track_slot] && !malformed[track_slot]
+        && ready_set[track_slot] && hit_out == '0 && !(occ_end && side_slot == track_slot)
+        && !abort_q;
     for (int k = 0; k < SLOTS; k++) begin
       if (older[k*SLOTS+track_slot] && !ready_set[k]) track_start = 1'b0;
     end
+    if (track_start || track_on) assume (m_axis_tready && !abort_valid);
+    watch = track_on ? SLOTS'(1) << track_occ : '0;
   end
 
   always @(posedge clk) begin
@@ -546,8 +743,104 @@ module bpd_post_props (
     end
   end
 
+  // Cycles left, an upper bound that falls by one or more every cycle. While
+  // the occasion is listed, ahead of its record are the queue, the
+  // serializer, the retire register, every pending ABORTED record, and for
+  // it and every older listed occasion its record (load and two beats) and
+  // each job not yet taken (take, load and four beats).
+  logic [7:0] left;
+
   always @(*) begin
-    if (started && rst_n && track_on) assert (track_age <= 7'(`OCCASION_LIMIT));
+    if (listed[track_occ]) begin
+      left = 8'(q_count) + 8'(ser_left) + 8'(u_dut.retire_valid_reg) * 8'd5
+          + 8'(pending_count) * 8'd3 + 8'(q_count == '0);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (listed[s] && !pending[s] && (s == int'(track_occ) || older[s*SLOTS+track_occ])) begin
+          left = left + 8'd3;
+          if (!malformed[s]) left = left + 8'(jobs[s] - u_dut.decoded_reg[s]) * 8'd6;
+        end
+      end
+    end else if (in_ser[track_occ]) begin
+      left = 8'(q_count) + 8'(ser_left) + 8'(q_count == '0);
+    end else begin
+      left = 8'(last_pos);
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      if (track_on) assert (track_age <= 7'(`OCCASION_LIMIT));
+
+      // Invariants of the induction
+      for (int c = 0; c < CORES; c++) begin
+        assert (u_dut.rb_count_reg[c] <= 2'd2 && core_count[c] <= 2'd2);
+        assert (u_dut.rb_wr_reg[c] == (u_dut.rb_rd_reg[c] ^ u_dut.rb_count_reg[c][0]));
+        for (int i = 0; i < SEQ; i++) begin
+          if (seq_valid[c][i] && !hit_near[seq_slot[c][i]]) begin
+            assert (listed[seq_slot[c][i]] && info[seq_slot[c][i]] && !malformed[seq_slot[c][i]]);
+            assert (!seq_cancelled[c][i]);
+            assert (CNT_W'(seq_job[c][i]) >= u_dut.decoded_reg[seq_slot[c][i]]);
+            assert (CNT_W'(seq_job[c][i]) < issued[seq_slot[c][i]]);
+            for (int k = 0; k < SEQ; k++) begin
+              if (i < k && seq_valid[c][k] && !hit_near[seq_slot[c][k]]) begin
+                if (seq_slot[c][i] == seq_slot[c][k]) assert (seq_job[c][i] < seq_job[c][k]);
+                else assert (older[seq_slot[c][i]*SLOTS+seq_slot[c][k]]);
+              end
+            end
+            for (int u = 0; u < SLOTS; u++) begin
+              if (unissued[u] && u != int'(seq_slot[c][i])) assert (older[seq_slot[c][i]*SLOTS+u]);
+            end
+            for (int k = 0; k < SEQ; k++) begin
+              if (c == 0 && seq_valid[1][k] && seq_slot[1][k] == seq_slot[0][i]) begin
+                assert (seq_job[1][k] != seq_job[0][i]);
+              end
+            end
+          end
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        assert (jobs[s] <= CNT_W'(JOBS_MAX));
+        assert (accepted[s] - done[s] == CNT_W'(buffered[s]) + CNT_W'(job_done && job_done_slot == OCC_W'(s)));
+        if (owed[s] && !hit[s]) begin
+          assert (issued[s] <= jobs[s]);
+          if (!info[s]) assert (issued[s] == '0);
+        end
+        if (listed[s]) begin
+          assert (u_dut.info_reg[s] == info[s]);
+          if (!info[s]) assert (u_dut.decoded_reg[s] == '0);
+          if (info[s]) begin
+            assert (u_dut.jobs_reg[s] == jobs[s]);
+            assert ((u_dut.reason_reg[s] != `BPD_MAL_NONE) == malformed[s]);
+            if (!hit_near[s] && !malformed[s]) begin
+              assert (u_dut.decoded_reg[s] <= issued[s]);
+              assert (CNT_W'(entries[s]) == issued[s] - u_dut.decoded_reg[s]);
+            end
+          end
+        end
+        if (owed[s] && !listed[s] && !hit[s]) begin
+          assert (info[s] && (malformed[s] || issued[s] == jobs[s]));
+        end
+        if (listed[s] && hit[s]) assert (u_dut.aborted_reg[s]);
+        if (u_dut.aborted_reg[s]) assert (hit[s]);
+      end
+      assert (pending == (listed & u_dut.aborted_reg));
+      for (int a = 0; a < SLOTS; a++) begin
+        for (int b = 0; b < SLOTS; b++) begin
+          if (a != b && listed[a] && listed[b]) begin
+            assert (u_dut.older_reg[a*SLOTS+b] == older[a*SLOTS+b]);
+          end
+        end
+      end
+      if (track_on) begin
+        assert (track_age != 7'd0);
+        assert (owed[track_occ] && !hit[track_occ] && info[track_occ] && !malformed[track_occ]);
+        assert (hit_out == '0);
+        for (int s = 0; s < SLOTS; s++) begin
+          if (s == int'(track_occ) || older[s*SLOTS+track_occ]) assert (ready_set[s]);
+        end
+        assert (8'(track_age) + left <= 8'(`OCCASION_LIMIT));
+      end
+    end
   end
 `endif
 

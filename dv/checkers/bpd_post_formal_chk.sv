@@ -5,8 +5,8 @@
 // The checks read a few fields of the descriptors, results and beats.
 /* verilator lint_off UNUSEDSIGNAL */
 module bpd_post_formal_chk #(
-    parameter int ABORT_LIMIT = 32,
-    parameter int OCCASION_LIMIT = 77
+    parameter int ABORT_LIMIT = `BPD_REC_QUEUE_BEATS + 23,
+    parameter int OCCASION_LIMIT = `BPD_REC_QUEUE_BEATS + 46
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -44,7 +44,30 @@ module bpd_post_formal_chk #(
     input logic                                    retire_detected,
     input logic                                    occ_load,
     input logic [                  `BPD_OCC_W-1:0] rec_slot,
-    input logic [       `BPD_OCC_W+`BPD_STATUS_W+1:0] pop_side
+    input logic [       `BPD_OCC_W+`BPD_STATUS_W+1:0] pop_side,
+    input logic [                    `BPD_NUM_OCC-1:0] listed,
+    input logic [        `BPD_NUM_OCC*`BPD_NUM_OCC-1:0] older_reg,
+    input logic [                    `BPD_NUM_OCC-1:0] pending,
+    input logic                                    retire_valid,
+    input logic [                             2:0] ser_left,
+    input logic [       `BPD_OCC_W+`BPD_STATUS_W+1:0] ser_side,
+    input logic                                    abort_q_reg,
+    input logic [                  `BPD_CTX_W-1:0] abort_ctx_q_reg,
+    input logic                                    none_found_reg,
+    input logic [    $clog2(`BPD_REC_QUEUE_BEATS):0] q_count,
+    input logic                                    q_valid,
+    input logic [  $clog2(`BPD_REC_QUEUE_BEATS)-1:0] q_rd_ptr,
+    input logic [  $clog2(`BPD_REC_QUEUE_BEATS)-1:0] q_wr_ptr,
+    input logic [`BPD_BEAT_W64+`BPD_OCC_W+`BPD_STATUS_W+2:0] q_entries [`BPD_REC_QUEUE_BEATS],
+    input logic [`BPD_RES_W+34+`BPD_RNTI_W-1:0] rb_entries [2*`BPD_NUM_CORES],
+    input logic [              `BPD_NUM_CORES-1:0] rb_rd,
+    input logic [              `BPD_NUM_CORES-1:0] rb_wr,
+    input logic [                             1:0] rb_count [`BPD_NUM_CORES],
+    input logic [                `BPD_NUM_OCC-1:0] info_reg,
+    input logic [                `BPD_NUM_OCC-1:0] aborted_reg,
+    input logic [              `BPD_JOB_CNT_W-1:0] jobs_reg [`BPD_NUM_OCC],
+    input logic [                  `BPD_MAL_W-1:0] reason_reg [`BPD_NUM_OCC],
+    input logic [              `BPD_JOB_CNT_W-1:0] decoded_reg [`BPD_NUM_OCC]
 );
 
   localparam int SLOTS = `BPD_NUM_OCC;
@@ -56,6 +79,8 @@ module bpd_post_formal_chk #(
   localparam int JD_W = `BPD_JD_W;
   localparam int OS_W = `BPD_OS_W;
   localparam int SIDE_W = 1 + OCC_W + `BPD_STATUS_W + 1;
+  localparam int QUEUE = `BPD_REC_QUEUE_BEATS;
+  localparam int QPTR_W = $clog2(QUEUE);
 
   // Checks start at the first reset, because the state before it is random
   // verilator lint_off PROCASSINIT
@@ -139,6 +164,7 @@ module bpd_post_formal_chk #(
       older <= '0;
       beat <= '0;
       abort_q <= 1'b0;
+      abort_ctx_q <= '0;
       take_q <= 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         jobs[s] <= '0;
@@ -238,13 +264,17 @@ module bpd_post_formal_chk #(
   logic [OCC_W-1:0] occ_slot;
   logic [6:0] occ_age;
   logic [SLOTS-1:0] occ_start;
+  logic hit_idle;
 
   always_comb begin
+    hit_idle = 1'b1;
+    for (int s = 0; s < SLOTS; s++) if (hit[s] && done[s] != accepted[s]) hit_idle = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      ready_set[s] = !owed[s] || info[s] && (malformed[s] || accepted[s] == jobs[s]);
+      ready_set[s] = !owed[s] || info[s] && !hit[s] && (malformed[s] || accepted[s] == jobs[s]);
     end
     for (int s = 0; s < SLOTS; s++) begin
-      occ_start[s] = owed[s] && info[s] && !malformed[s] && !hit[s] && ready_set[s];
+      occ_start[s] = owed[s] && info[s] && !malformed[s] && !hit[s] && ready_set[s] && !abort_q
+          && hit_idle && !(occ_end && side_slot == OCC_W'(s));
       for (int k = 0; k < SLOTS; k++) begin
         if (older[k*SLOTS+s] && !ready_set[k]) occ_start[s] = 1'b0;
       end
@@ -261,12 +291,10 @@ module bpd_post_formal_chk #(
       for (int s = 0; s < SLOTS; s++) begin
         if (occ_end && side_slot == OCC_W'(s)) abort_set[s] <= 1'b0;
       end
-      if (abort_on && (!m_axis_tready || abort_age > 7'(ABORT_LIMIT)
-          || abort_age > 7'd1 && abort_set == '0)) begin
-        abort_on <= 1'b0;
-      end
-      if (abort_valid && m_axis_tready && !abort_on) begin
-        abort_on <= 1'b1;
+      if (abort_on && (!m_axis_tready || abort_age > 7'd1 && abort_set == '0)) abort_on <= 1'b0;
+      // A later abort ends the window, and its own starts
+      if (abort_valid) begin
+        abort_on <= m_axis_tready;
         abort_age <= 7'd1;
         abort_set <= '0;
       end
@@ -279,6 +307,68 @@ module bpd_post_formal_chk #(
         occ_on <= 1'b1;
         occ_age <= 7'd1;
         for (int s = SLOTS - 1; s >= 0; s--) if (occ_start[s]) occ_slot <= OCC_W'(s);
+      end
+    end
+  end
+
+  // Occasion records in the serializer and, by their last beat, in the queue
+  logic [SLOTS-1:0] in_ser;
+  logic [SLOTS-1:0] in_queue;
+  logic [SIDE_W:0] q_entry [QUEUE];
+  logic [6:0] last_pos;
+  logic queue_once;
+
+  always_comb begin
+    in_ser = '0;
+    if (ser_left != 3'd0 && ser_side[0]) in_ser[ser_side[OCC_W:1]] = 1'b1;
+    in_queue = '0;
+    last_pos = '0;
+    queue_once = 1'b1;
+    for (int i = 0; i < QUEUE; i++) begin
+      q_entry[i] = q_entries[QPTR_W'(q_rd_ptr+QPTR_W'(i))][`BPD_BEAT_W64+SIDE_W:`BPD_BEAT_W64];
+    end
+    for (int i = 0; i < QUEUE; i++) begin
+      if (i < int'(q_count) && q_entry[i][1:0] == 2'b11) begin
+        if (in_queue[q_entry[i][OCC_W+1:2]]) queue_once = 1'b0;
+        in_queue[q_entry[i][OCC_W+1:2]] = 1'b1;
+        if (abort_set[q_entry[i][OCC_W+1:2]]) last_pos = 7'(i);
+      end
+    end
+  end
+
+  // Cycles left of the abort window, the measure of the proof
+  logic [2:0] pending_count;
+  logic [6:0] abort_left;
+
+  always_comb begin
+    pending_count = '0;
+    for (int s = 0; s < SLOTS; s++) pending_count = pending_count + 3'(pending[s]);
+    if (|(abort_set & pending)) begin
+      abort_left = 7'(q_count) + 7'(ser_left) + 7'(retire_valid) * 7'd5
+          + 7'(pending_count) * 7'd3 + 7'(q_count == '0);
+    end else if (|(abort_set & in_ser)) begin
+      abort_left = 7'(q_count) + 7'(ser_left) + 7'(q_count == '0);
+    end else begin
+      abort_left = last_pos;
+    end
+  end
+
+  logic age_order;
+
+  always_comb begin
+    age_order = 1'b1;
+    for (int a = 0; a < SLOTS; a++) begin
+      if (listed[a] && older_reg[a*SLOTS+a]) age_order = 1'b0;
+      for (int b = 0; b < SLOTS; b++) begin
+        if (a != b && listed[a] && listed[b]) begin
+          if (older_reg[a*SLOTS+b] == older_reg[b*SLOTS+a]) age_order = 1'b0;
+          for (int c = 0; c < SLOTS; c++) begin
+            if (c != a && c != b && listed[c] && older_reg[a*SLOTS+b] && older_reg[b*SLOTS+c]
+                && !older_reg[a*SLOTS+c]) begin
+              age_order = 1'b0;
+            end
+          end
+        end
       end
     end
   end
@@ -396,6 +486,88 @@ module bpd_post_formal_chk #(
       none_age[1] |-> ev_abort_done)
     else $error("%m: abort that reached nothing gave no ev_abort_done");
 
+  // Result buffers and slot registers, invariants of the occasion proof
+  logic [SLOTS-1:0] hit_near;
+  logic buffers_ok;
+  logic slots_ok;
+
+  always_comb begin
+    logic [OCC_W-1:0] slot_a;
+    logic [OCC_W-1:0] slot_b;
+    logic [JOB_W-1:0] job_a;
+    logic [JOB_W-1:0] job_b;
+    hit_near = hit | abort_reach;
+    buffers_ok = 1'b1;
+    for (int c = 0; c < CORES; c++) begin
+      if (rb_count[c] > 2'd2 || rb_wr[c] != (rb_rd[c] ^ rb_count[c][0])) buffers_ok = 1'b0;
+      for (int i = 0; i < 2; i++) begin
+        slot_a = rb_entries[c*2+int'(rb_rd[c]^1'(i))][RES_W+:OCC_W];
+        job_a = rb_entries[c*2+int'(rb_rd[c]^1'(i))][RES_W+2+:JOB_W];
+        if (i < int'(rb_count[c]) && !hit_near[slot_a]) begin
+          if (!listed[slot_a] || rb_entries[c*2+int'(rb_rd[c]^1'(i))][`BPD_RES_CANCELLED]
+              || CNT_W'(job_a) < decoded_reg[slot_a] || info[slot_a] && CNT_W'(job_a) >= jobs[slot_a]) begin
+            buffers_ok = 1'b0;
+          end
+          if (i == 0 && rb_count[c] == 2'd2) begin
+            slot_b = rb_entries[c*2+int'(!rb_rd[c])][RES_W+:OCC_W];
+            job_b = rb_entries[c*2+int'(!rb_rd[c])][RES_W+2+:JOB_W];
+            if (!hit_near[slot_b] && (slot_a == slot_b ? job_a >= job_b : !older[slot_a*SLOTS+slot_b])) begin
+              buffers_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    slots_ok = pending == (listed & aborted_reg) && (aborted_reg & ~hit) == '0
+        && (listed & hit & ~aborted_reg) == '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (listed[s]) begin
+        if (info_reg[s] != info[s] || !info[s] && decoded_reg[s] != '0) slots_ok = 1'b0;
+        if (info[s] && (jobs_reg[s] != jobs[s] || (reason_reg[s] != `BPD_MAL_NONE) != malformed[s])) begin
+          slots_ok = 1'b0;
+        end
+      end
+      if (owed[s] && !listed[s] && !hit[s] && !info[s]) slots_ok = 1'b0;
+      for (int k = 0; k < SLOTS; k++) begin
+        if (s != k && listed[s] && listed[k] && older_reg[s*SLOTS+k] != older[s*SLOTS+k]) slots_ok = 1'b0;
+      end
+    end
+  end
+
+  a_buffers: assert property (@(posedge clk) disable iff (off) buffers_ok)
+    else $error("%m: result buffer holds a result out of job order or of no open occasion");
+
+  a_slot_regs: assert property (@(posedge clk) disable iff (off) slots_ok)
+    else $error("%m: occasion list registers differ from the occasions pushed");
+
+  // Invariants of the abort proof
+  a_queue_state: assert property (@(posedge clk) disable iff (off)
+      q_count <= (QPTR_W + 1)'(QUEUE) && q_valid == (q_count != '0)
+          && QPTR_W'(q_wr_ptr - q_rd_ptr) == q_count[QPTR_W-1:0])
+    else $error("%m: record queue count, valid and pointers disagree");
+
+  a_ser_state: assert property (@(posedge clk) disable iff (off)
+      ser_left <= 3'd4 && (!ser_side[0] || ser_left <= 3'd2))
+    else $error("%m: serializer holds %0d beats", ser_left);
+
+  a_abort_regs: assert property (@(posedge clk) disable iff (off)
+      abort_q == abort_q_reg && abort_ctx_q == abort_ctx_q_reg && (!none_age[0] || none_found_reg))
+    else $error("%m: abort registers differ from the write");
+
+  a_age_order: assert property (@(posedge clk) disable iff (off) age_order)
+    else $error("%m: age matrix does not order the listed slots");
+
+  a_record_place: assert property (@(posedge clk) disable iff (off)
+      (pending & ~listed) == '0 && (listed & ~owed) == '0 && (listed & (in_ser | in_queue)) == '0
+          && (in_ser & in_queue) == '0 && ((in_ser | in_queue) & ~owed) == '0
+          && (owed & ~(listed | in_ser | in_queue)) == '0 && (owed & ~held) == '0 && queue_once)
+    else $error("%m: an occasion is neither listed, built nor queued, or in two places");
+
+  a_abort_measure: assert property (@(posedge clk) disable iff (off)
+      abort_on && abort_age > 7'd1 |-> (abort_set & ~(pending | in_ser | in_queue)) == '0
+          && (abort_set == '0 || abort_age + abort_left <= 7'(ABORT_LIMIT)))
+    else $error("%m: abort window at %0d cycles with %0d more to go", abort_age, abort_left);
+
   a_occasion_bound: assert property (@(posedge clk) disable iff (off)
       occ_on |-> occ_age <= 7'(OCCASION_LIMIT))
     else $error("%m: occasion record of slot %0d later than %0d cycles", occ_slot,
@@ -441,5 +613,28 @@ bind bpd_post bpd_post_formal_chk u_formal_chk (
     .retire_detected  (retire_entry_reg[`BPD_RES_DETECTED]),
     .occ_load         (occ_load),
     .rec_slot         (rec_slot),
-    .pop_side         (pop_side)
+    .pop_side         (pop_side),
+    .listed           (listed_reg),
+    .older_reg        (older_reg),
+    .pending          (abort_pend_reg),
+    .retire_valid     (retire_valid_reg),
+    .ser_left         (ser_left_reg),
+    .ser_side         (ser_side_reg),
+    .abort_q_reg      (abort_q_reg),
+    .abort_ctx_q_reg  (abort_ctx_q_reg),
+    .none_found_reg   (none_found_reg),
+    .q_count          (u_recq.count_reg),
+    .q_valid          (u_recq.valid_reg),
+    .q_rd_ptr         (u_recq.rd_ptr_reg),
+    .q_wr_ptr         (u_recq.wr_ptr_reg),
+    .q_entries        (u_recq.entry_reg),
+    .rb_entries       (rb_entry_reg),
+    .rb_rd            (rb_rd_reg),
+    .rb_wr            (rb_wr_reg),
+    .rb_count         (rb_count_reg),
+    .info_reg         (info_reg),
+    .aborted_reg      (aborted_reg),
+    .jobs_reg         (jobs_reg),
+    .reason_reg       (reason_reg),
+    .decoded_reg      (decoded_reg)
 );
