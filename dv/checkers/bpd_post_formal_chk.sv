@@ -188,7 +188,7 @@ module bpd_post_formal_chk #(
           end
         end
         if (accept[0] && accept[1] && res_slot[0] == OCC_W'(s) && res_slot[1] == OCC_W'(s)) begin
-          accepted[s] <= accepted[s] + 2'd2;
+          accepted[s] <= accepted[s] + CNT_W'(2);
         end
         if (job_done && job_done_slot == OCC_W'(s)) done[s] <= done[s] + 1'b1;
         if (take_q && retire_slot == OCC_W'(s)) begin
@@ -243,7 +243,7 @@ module bpd_post_formal_chk #(
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      older_open[k] = owed[k] && !queued[k] && older[k*SLOTS+head_slot];
+      older_open[k] = owed[k] && !queued[k] && older[k*SLOTS+int'(head_slot)];
     end
   end
 
@@ -403,7 +403,7 @@ module bpd_post_formal_chk #(
   for (genvar c = 0; c < CORES; c++) begin : g_core
     m_res_cancel: assume property (@(posedge clk) disable iff (off)
         res_valid[c] && res_cancelled[c] |-> hit[res_slot[c]] || abort_reach[res_slot[c]]
-            || abort_valid && slot_ctx(res_slot[c]) == abort_ctx)
+            || abort_valid && slot_ctx(int'(res_slot[c])) == abort_ctx)
       else $error("%m: core %0d result cancelled, but no abort reached slot %0d", c, res_slot[c]);
 
     m_res_job: assume property (@(posedge clk) disable iff (off)
@@ -491,27 +491,34 @@ module bpd_post_formal_chk #(
   logic buffers_ok;
   logic slots_ok;
 
+  logic [OCC_W-1:0] slot_a;
+  logic [OCC_W-1:0] slot_b;
+  logic [JOB_W-1:0] job_a;
+  logic [JOB_W-1:0] job_b;
+  logic [CORES-1:0] head_at;
+
   always_comb begin
-    logic [OCC_W-1:0] slot_a;
-    logic [OCC_W-1:0] slot_b;
-    logic [JOB_W-1:0] job_a;
-    logic [JOB_W-1:0] job_b;
+    slot_a = '0;
+    slot_b = '0;
+    job_a = '0;
+    job_b = '0;
     hit_near = hit | abort_reach;
     buffers_ok = 1'b1;
     for (int c = 0; c < CORES; c++) begin
       if (rb_count[c] > 2'd2 || rb_wr[c] != (rb_rd[c] ^ rb_count[c][0])) buffers_ok = 1'b0;
       for (int i = 0; i < 2; i++) begin
-        slot_a = rb_entries[c*2+int'(rb_rd[c]^1'(i))][RES_W+:OCC_W];
-        job_a = rb_entries[c*2+int'(rb_rd[c]^1'(i))][RES_W+2+:JOB_W];
+        head_at = (i == 0) ? rb_rd : ~rb_rd;
+        slot_a = rb_entries[c*2+int'(head_at[c])][RES_W+:OCC_W];
+        job_a = rb_entries[c*2+int'(head_at[c])][RES_W+2+:JOB_W];
         if (i < int'(rb_count[c]) && !hit_near[slot_a]) begin
-          if (!listed[slot_a] || rb_entries[c*2+int'(rb_rd[c]^1'(i))][`BPD_RES_CANCELLED]
+          if (!listed[slot_a] || rb_entries[c*2+int'(head_at[c])][`BPD_RES_CANCELLED]
               || CNT_W'(job_a) < decoded_reg[slot_a] || info[slot_a] && CNT_W'(job_a) >= jobs[slot_a]) begin
             buffers_ok = 1'b0;
           end
           if (i == 0 && rb_count[c] == 2'd2) begin
             slot_b = rb_entries[c*2+int'(!rb_rd[c])][RES_W+:OCC_W];
             job_b = rb_entries[c*2+int'(!rb_rd[c])][RES_W+2+:JOB_W];
-            if (!hit_near[slot_b] && (slot_a == slot_b ? job_a >= job_b : !older[slot_a*SLOTS+slot_b])) begin
+            if (!hit_near[slot_b] && (slot_a == slot_b ? job_a >= job_b : !older[int'(slot_a)*SLOTS+int'(slot_b)])) begin
               buffers_ok = 1'b0;
             end
           end
