@@ -10,6 +10,7 @@ dv/checkers/bpd_frozen_chk.sv
 dv/checkers/bpd_core_chk.sv
 dv/checkers/bpd_scd_chk.sv
 dv/checkers/bpd_post_chk.sv
+dv/checkers/bpd_post_formal_chk.sv
 dv/model/bpd_model_dec_pkg.sv
 dv/model/bpd_model_pkg.sv
 dv/bpd_tb/bpd_sys_if.sv
