@@ -1,4 +1,9 @@
-# bpd_ingest with bpd_seq: CCE buffer ownership and release, slot release
+# bpd_ingest with bpd_seq, unbounded by k-induction (depth 8). The CCE buffer
+# RAMs are cut out and their read data left free, and bpd_regs, bpd_search,
+# the front end, the cores and bpd_post are free responders in the wrapper.
+# The cover task shows a buffer released after two jobs, with no job, after
+# a malformed occasion, after an abort while streaming and after an abort
+# with a job issued, within depth 20 (the last at step 16).
 [tasks]
 prove
 cover
@@ -7,7 +12,8 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 30
+cover: depth 20
+cover: vcd off
 
 [engines]
 prove: smtbmc yices

@@ -9,6 +9,7 @@ rtl/bpd_scd_psum.v
 rtl/bpd_list.v
 rtl/bpd_core.v
 dv/checkers/bpd_core_chk.sv
+dv/checkers/bpd_core_formal_chk.sv
 dv/checkers/bpd_scd_chk.sv
 dv/model/bpd_model_dec_pkg.sv
 dv/tests/bpd_core/tb_bpd_core.sv
