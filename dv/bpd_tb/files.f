@@ -3,11 +3,14 @@
 -f dv/models/models.f
 dv/checkers/bpd_regs_chk.sv
 dv/checkers/bpd_ingest_chk.sv
+dv/checkers/bpd_ingest_formal_chk.sv
 dv/checkers/bpd_rrc_chk.sv
 dv/checkers/bpd_search_chk.sv
 dv/checkers/bpd_seq_chk.sv
+dv/checkers/bpd_seq_formal_chk.sv
 dv/checkers/bpd_frozen_chk.sv
 dv/checkers/bpd_core_chk.sv
+dv/checkers/bpd_core_formal_chk.sv
 dv/checkers/bpd_scd_chk.sv
 dv/checkers/bpd_post_chk.sv
 dv/model/bpd_model_dec_pkg.sv
