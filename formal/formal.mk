@@ -13,7 +13,8 @@ FORMAL_JOBS ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 1800
 
 # Longest tasks start first, which shortens the wall time at few jobs
-FORMAL_FIRST ?= seq_abort seq_order seq_stream seq_records seq_order_short seq_progress seq_abort_done
+FORMAL_FIRST ?= seq_abort seq_order seq_stream seq_records seq_order_short seq_progress seq_abort_done \
+  bpd_post_records bpd_post_occasion bpd_core_cover bpd_core_prove
 
 .PHONY: formal
 formal:
