@@ -132,6 +132,10 @@ GATE_SIM_NETLIST ?= $(SYNTH_NETLIST)
 GATE_CELL_MODELS = $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
   $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v
 GATE_SIM_TEST ?= +test=lists +jobs=8 +backpressure=50 +min_records=8
+GATE_SIM_TOP ?= tb_gate
+GATE_SIM_FILES ?= dv/gate/files.f
+GATE_XCHECK_TOP ?= tb_gate_xcheck
+GATE_XCHECK_FILES ?= dv/gate/xcheck.f
 
 # $(call GATE_FILES,<file list>,<own list>)
 GATE_FILES = mkdir -p $(dir $(1)) && \
@@ -144,9 +148,9 @@ gate-sim gate-xcheck: SIM_FLAGS += -nospecify
 gate-sim:
 	@test -f $(GATE_SIM_NETLIST) || $(MAKE) --no-print-directory synth
 	@$(call FLOW_REQUIRE_FILES,$(GATE_SIM_NETLIST) $(GATE_CELL_MODELS))
-	@$(call GATE_FILES,$(GATE_DIR)/sim/files.f,dv/gate/files.f)
+	@$(call GATE_FILES,$(GATE_DIR)/sim/files.f,$(GATE_SIM_FILES))
 	@start=$$(date +%s); \
-	( $(call SIM_RUN,$(GATE_DIR)/sim/files.f,tb_gate,$(SEED),$(GATE_DIR)/sim,+seed=$(SEED) $(GATE_SIM_TEST)) ) \
+	( $(call SIM_RUN,$(GATE_DIR)/sim/files.f,$(GATE_SIM_TOP),$(SEED),$(GATE_DIR)/sim,+seed=$(SEED) $(GATE_SIM_TEST)) ) \
 	  && grep -q '^TEST PASSED' $(GATE_DIR)/sim/sim.log; \
 	sim_exit=$$?; \
 	grep -E '^[0-9]+ (records|jobs accepted)' $(GATE_DIR)/sim/sim.log; \
@@ -156,9 +160,9 @@ gate-sim:
 gate-xcheck:
 	@test -f $(GATE_SIM_NETLIST) || $(MAKE) --no-print-directory synth
 	@$(call FLOW_REQUIRE_FILES,$(GATE_SIM_NETLIST) $(GATE_CELL_MODELS))
-	@$(call GATE_FILES,$(GATE_DIR)/xcheck/files.f,dv/gate/xcheck.f)
+	@$(call GATE_FILES,$(GATE_DIR)/xcheck/files.f,$(GATE_XCHECK_FILES))
 	@start=$$(date +%s); \
-	( $(call SIM_RUN,$(GATE_DIR)/xcheck/files.f,tb_gate_xcheck,$(SEED),$(GATE_DIR)/xcheck,) ) \
+	( $(call SIM_RUN,$(GATE_DIR)/xcheck/files.f,$(GATE_XCHECK_TOP),$(SEED),$(GATE_DIR)/xcheck,) ) \
 	  && grep -q '^TEST PASSED' $(GATE_DIR)/xcheck/sim.log; \
 	sim_exit=$$?; \
 	echo "gate-xcheck: $$(( $$(date +%s) - start )) s"; \
@@ -174,3 +178,22 @@ gate:
 	  else echo "gate: FAIL $$check"; failed="$$failed $$check"; fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "gate: failed:$$failed" >&2; exit 1; fi
+
+# PDCCH decoder
+# The same targets on bpd_top, run by make with the settings of synth-bpd and
+# the testbenches of the decoder. They work in build/gate-bpd, so the PBCH
+# results are left alone.
+BPD_SYNTH_DIR ?= $(FLOW_BUILD)/synth-bpd
+BPD_PNR_DIR ?= $(FLOW_BUILD)/pnr-bpd
+BPD_GATE_DIR ?= $(FLOW_BUILD)/gate-bpd
+BPD_GATE_SIM_TEST ?= +test=gate +occasions=8 +bp=50
+BPD_GATE = $(MAKE) --no-print-directory \
+  SYNTH_TOP=bpd_top SYNTH_FILELIST=rtl/bpd_top.f SYNTH_SDC=syn/bpd_top.sdc \
+  SYNTH_DIR=$(BPD_SYNTH_DIR) BPB_MACROS="$(BPD_MACROS)" PNR_DIR=$(BPD_PNR_DIR) \
+  GATE_DIR=$(BPD_GATE_DIR) GATE_SIM_TEST="$(BPD_GATE_SIM_TEST)" \
+  GATE_SIM_TOP=tb_bpd_gate GATE_SIM_FILES=dv/gate/bpd_files.f \
+  GATE_XCHECK_TOP=tb_bpd_gate_xcheck GATE_XCHECK_FILES=dv/gate/bpd_xcheck.f
+
+.PHONY: eq-synth-bpd eq-pnr-bpd gate-sim-bpd gate-xcheck-bpd gate-bpd
+eq-synth-bpd eq-pnr-bpd gate-sim-bpd gate-xcheck-bpd gate-bpd:
+	+@$(BPD_GATE) $(@:-bpd=)
