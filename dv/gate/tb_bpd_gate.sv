@@ -84,8 +84,16 @@ module tb_bpd_gate;
     // Noiseless occasions on two contexts, one or two DCIs each
     task test_gate();
       bpd_occ sent[$];
+      bit [31:0] value;
       configure(0, cfg_basic());
       configure(1, cfg_basic(8));
+
+      // Identity, then both contexts read back
+      for (int addr = 'h000; addr <= 'h018; addr += 4) apb.read(12'(addr), value);
+      for (int ctx = 0; ctx < 2; ctx++)
+        for (int offset = 'h00; offset <= 'h64; offset += 4)
+          apb.read(ctx_reg(ctx, 7'(offset)), value);
+
       for (int n = 0; n < occasions; n++) begin
         int ctx = n % 2;
         bpd_occ_item item = new_occ(ctx, $urandom_range(0, 159));
