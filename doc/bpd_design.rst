@@ -915,6 +915,20 @@ one load cycle each), and four ABORTED records (2 beats and one load cycle
 each), about 40 cycles. The unit test measures 30 cycles for two aborts of
 two contexts over a full queue, within the specification's 96.
 
+Two bounds of bpd_post are proved by induction (``make formal``) on a measure
+of the cycles left, with Q the queue size in beats. With ``m_axis_tready``
+high from the CMD write and no further abort, the last record of an abort
+leaves within Q + 23 cycles of the write, 39 cycles for the 16-beat queue.
+bpd_seq adds nothing to that path, because the ABORTED records take its live
+counts at once and never wait for cancelled results. With ``m_axis_tready``
+high and no abort, a well-formed occasion's record leaves within Q + 46
+cycles, 62 cycles, of the first cycle in which every result of it and of
+every older occasion is in bpd_post. Ahead of it can stand the queue, the
+serializer and the retire register, three cycles for the record of each of
+the four slots, and six cycles (take, load, four beats) for each of at most
+four buffered results. Both bounds are safe, and neither was shown to be
+tight.
+
 Synthesis
 ---------
 

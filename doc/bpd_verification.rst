@@ -357,6 +357,90 @@ floating-point min-sum CA-SCL decoder of the same list size and RNTI test. The
 ``make bpd-fd`` runs noise-only occasions of 16 CCEs with 23 jobs each and four
 RNTIs on the RTL. The figures are in the README.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks of both blocks, each task on one
+core, and fails on any task that does not end in PASS. The decoder has eight
+tasks in three files. Each property is also a concurrent assertion in a bound
+checker (``dv/checkers/bpd_*_formal_chk.sv``), bound in the unit tests and in
+the top-level testbench, so the same rules run in Verilator and in the
+simulator on every test.
+
+======================  =====================  ==========  =====================================
+Task                    Units                  Mode        Properties
+======================  =====================  ==========  =====================================
+bpd_post_recq           bpd_post_recq          prove, 2    beats leave in push order, none lost
+                                                           or repeated; full exactly at its
+                                                           size; m_axis held under
+                                                           backpressure; tdata zero when idle
+bpd_post_records        bpd_post with its      bounded,    results of both cores retire in job
+                        queue                  depth 14    order, each once and never after an
+                                                           abort reached them; records never
+                                                           interleaved; detection records
+                                                           before their occasion record;
+                                                           exactly one occasion record per
+                                                           occasion, with status and counts of
+                                                           its outcome
+bpd_post_abort          bpd_post with its      prove, 3    with m_axis_tready high, the records
+                        queue                              of an abort leave within Q + 23
+                                                           cycles of the write (Q the queue
+                                                           size in beats)
+bpd_post_occasion       bpd_post with its      prove, 2    with m_axis_tready high and no
+                        queue                              abort, a well-formed occasion's
+                                                           record leaves within Q + 46 cycles
+                                                           of its last result
+bpd_buffers_prove       bpd_ingest, bpd_seq    prove, 8    a CCE buffer is owned by one
+                                                           occasion at a time, written only by
+                                                           the occasion streaming into it, read
+                                                           only after its tlast by a job of
+                                                           its owner, and released exactly
+                                                           once, in the cycle after no read can
+                                                           remain; a slot is freed only after
+                                                           its tlast, its record, its buffer
+                                                           and its last job
+bpd_buffers_cover       bpd_ingest, bpd_seq    cover, 20   release after jobs, with no job,
+                                                           malformed, aborted streaming and
+                                                           aborted with a job out
+bpd_core_prove          bpd_core control       prove, 8    results leave in load order, each
+                                                           job answered once; a cancelled half
+                                                           answered CANCELLED exactly once; a
+                                                           cancelled decode idle within 32
+                                                           cycles of the CMD write
+bpd_core_cover          bpd_core control       cover, 20   a decoded result, a dropped
+                                                           cancelled half, a stopped decode
+======================  =====================  ==========  =====================================
+
+The proofs run at small sizes, set by overrides of the include file's widths
+in the formal wrappers only. bpd_post runs with an 8-bit payload, four
+remembered detections, two jobs per occasion and a record queue of four
+beats. At the real queue of 16 beats the abort bound (39 cycles) was proved
+once outside CI in 446 s. bpd_buffers runs two contexts with N\ :sub:`CCE` 1
+or 2 and three jobs per occasion, with the macros cut out. bpd_core keeps the
+halves, the cancel logic, the result register, the tree-walk control and the
+list's path count, fork and selection stages, and cuts the channel buffer,
+the LLR memories, the processing elements, the partial sums and the sorter
+to free outputs. No control decision reads a cut signal, so the proof covers
+ordering and cancelling for any datapath values, but it says nothing about a
+decode that finishes normally, which the unit and top-level tests check
+against the model.
+
+The neighbours of each unit are free within the rules of the design
+description: one ``exp_done`` per expansion, one ``fz_done`` and
+``rr_done`` per ``fe_start``, cores that answer in issue order and hold a
+result until it is taken, a slot pushed again only after its ``rec_sent``.
+The simulation copies check these as assumptions at the unit ports in every
+test.
+
+``bpd_post_records`` is bounded, not proved. Its cover run
+(``formal/cover/bpd_post.sby``, in ``make formal-cover`` outside CI) reaches a
+MALFORMED record at step 6, a second job taken at 7 and an ABORTED record
+with a retired job at 10, but an occasion record behind a detection of its
+own occasion first appears at step 14 and a duplicate at 15, so those two
+orders are checked only in simulation. Depth 15 took over five minutes a
+task. The two cover tasks of bpd_buffers and bpd_core show that the events of
+their proofs are reached, so those proofs are not vacuous.
+
 Mutants
 -------
 

@@ -336,6 +336,10 @@ module tb_bpd_post;
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_in   = '0;
+      beat_count = 0;
+    end
     if (rst_n && job_done) begin
       if (slot_occ[job_done_slot] == null) fail("job_done for a free slot");
       else slot_occ[job_done_slot].job_done_count++;

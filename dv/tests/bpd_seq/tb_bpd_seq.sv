@@ -457,11 +457,18 @@ module tb_bpd_seq;
       for (int s = 0; s < SLOTS; s++) begin
         if (occ_release[s]) begin
           automatic Occasion occ = slot_occ[s];
+          automatic int dropping = 0;
           if (occ == null) fail("release of a free slot");
           else begin
             if (occ.rec_time < 0 || occ.end_time < 0) fail("slot released before record or tlast");
-            if (occ.done != occ.issued) fail($sformatf("slot of occasion %0d released with %0d of %0d jobs done",
-                                                       occ.id, occ.done, occ.issued));
+            // A dropped front-end job is counted by the loads block at this
+            // same edge, which may run before or after this one.
+            if (fe_job != null && fe_job.occ == occ && fe_finished >= 0 && now == fe_finished + 1
+                && ld_done == 0)
+              dropping = 1;
+            if (occ.done + dropping != occ.issued)
+              fail($sformatf("slot of occasion %0d released with %0d of %0d jobs done", occ.id,
+                             occ.done + dropping, occ.issued));
             if (occ.buf_release_time < 0) fail("slot released before its buffer");
             occ.slot_release_time = now;
             slot_occ[s] = null;
