@@ -10,6 +10,9 @@ endif
 ifeq ($(strip $(TOP_TESTS)),)
 $(error dv/coverage.mk needs UNIT_TESTS and TOP_TESTS, so include it after them)
 endif
+ifeq ($(strip $(BPD_UNIT_TESTS)),)
+$(error dv/coverage.mk needs BPD_UNIT_TESTS and BPD_TOP_TESTS, so include it after them)
+endif
 
 # The sub-make reads the same makefiles, also when this file came in by -f.
 COV_MAKEFILES := $(addprefix -f ,$(firstword $(MAKEFILE_LIST)) $(lastword $(MAKEFILE_LIST)))
@@ -21,48 +24,98 @@ COV_BUILD_THREADS ?= 2
 COV_TIMEOUT ?= 1800
 COV_MIN_LINE ?= 90
 COV_MIN_BRANCH ?= 90
+VERILATOR_COVERAGE ?= verilator_coverage
 
-# Cover points of the test plan. Each must be in the coverage data, and each
-# of their bins must be hit or waived.
+# Blocks
+# Each block has its own runs, merge and report. Its figures count only the
+# RTL files of its prefix, so the bpb_ units that the PDCCH decoder reuses
+# unchanged are counted with the PBCH block alone.
+COV_BLOCKS ?= pbch bpd
+
+# PBCH block. Each cover point of the test plan must be in the coverage data,
+# and each of their bins must be hit or waived.
+COV_TITLE_pbch := PBCH block
+COV_OUT_pbch := $(COV_DIR)
+COV_RTL_pbch := rtl/bpb_top.f
+COV_PREFIX_pbch := bpb_
 COV_COVER_POINTS := cg_ending.cp_ending \
   cg_decode.cp_list_size cg_decode.cp_depth cg_decode.cp_periods \
   cg_decode.cp_lmax cg_decode.cp_nu cg_decode.x_lmax_nu cg_decode.cp_search \
   cg_inject.cp_kind cg_inject.cp_length cg_inject.x_kind_length \
   cg_corner.cp_corner cg_abort.cp_position cg_flow.cp_backpressure cg_reset.cp_reset
 COV_WAIVERS ?= dv/coverage_waivers.txt
-VERILATOR_COVERAGE ?= verilator_coverage
+COV_PLAN_pbch = --cover-points $(COV_COVER_POINTS)
+COV_WAIVERS_pbch = $(COV_WAIVERS)
 
-# The unit builds run side by side with fewer threads each, and the later -j
-# overrides the one in VL_FLAGS. The top-level build is the longest, so it
-# keeps every thread and its runs come first in the list to start it first.
-COV_VL_FLAGS = $(VL_FLAGS) --coverage-line --coverage-user \
-  $(if $(filter top,$(1)),,-j $(COV_BUILD_THREADS))
+# PDCCH decoder. The test plan's cover points and bin waivers are kept beside
+# its testbench, and the RTL exclusions here.
+COV_TITLE_bpd := PDCCH decoder
+COV_OUT_bpd := $(COV_DIR)/bpd
+COV_RTL_bpd := rtl/bpd_top.f
+COV_PREFIX_bpd := bpd_
+COV_PLAN_bpd = --cover-point-list dv/bpd_tb/cover_points.txt
+COV_WAIVERS_bpd = dv/bpd_coverage_waivers.txt dv/bpd_tb/cover_waivers.txt
 
-COV_TOP_NAMES := $(foreach t,$(TOP_TESTS),$(firstword $(subst :, ,$(t))))
-COV_RUNS := $(addprefix top_,$(COV_TOP_NAMES)) $(addprefix unit_,$(UNIT_TESTS))
-COV_RESULTS := $(addprefix $(COV_DIR)/runs/,$(addsuffix .result,$(COV_RUNS)))
+# Runs of each block, named as in the test targets
+cov_names = $(foreach t,$(1),$(firstword $(subst :, ,$(t))))
+cov_args = $(subst +, +,$(word 2,$(subst :, ,$(filter $(1):%,$(2)))))
+cov_results = $(addprefix $(COV_OUT_$(1))/runs/,$(addsuffix .result,$(COV_RUNS_$(1))))
 
-cov_top_args = $(subst +, +,$(word 2,$(subst :, ,$(filter $(1):%,$(TOP_TESTS)))))
+COV_RUNS_pbch := $(addprefix top_,$(call cov_names,$(TOP_TESTS))) $(addprefix unit_,$(UNIT_TESTS))
+COV_RUNS_bpd := $(addprefix bpd_top_,$(call cov_names,$(BPD_TOP_TESTS))) \
+  $(addprefix unit_,$(BPD_UNIT_TESTS))
 
-.PHONY: coverage cov-runs cov-report
+# Make starts prerequisites in the order given, so the longest runs are put
+# first and the short ones fill the slots at the end.
+COV_LONG_RUNS ?= bpd_top_retarget bpd_top_abort_stall bpd_top_abort_loss \
+  bpd_top_retarget_stall bpd_top_abort_queue bpd_top_throughput bpd_top_latency
+COV_ALL_RESULTS = $(foreach block,$(COV_BLOCKS),$(call cov_results,$(block)))
+COV_FIRST_RESULTS = $(foreach run,$(COV_LONG_RUNS),$(filter %/$(run).result,$(COV_ALL_RESULTS)))
+COV_RESULTS = $(COV_FIRST_RESULTS) $(filter-out $(COV_FIRST_RESULTS),$(COV_ALL_RESULTS))
 
-coverage:
+.PHONY: coverage coverage-pbch coverage-bpd cov-runs
+
+# $(call cov_measure,<blocks>) runs the tests of all the blocks in one pool
+# of COV_JOBS slots, then reports each block, also after one has failed.
+define cov_measure
 	@command -v $(VERILATOR) >/dev/null && command -v $(VERILATOR_COVERAGE) >/dev/null \
 	  || { echo "coverage: $(VERILATOR) or $(VERILATOR_COVERAGE) is not on PATH" >&2; exit 127; }
-	@rm -rf $(COV_DIR)/runs $(COV_DIR)/annotated $(COV_DIR)/*.txt $(COV_DIR)/*.dat
-	@mkdir -p $(COV_DIR)/runs
+	@rm -rf $(foreach block,$(1),$(addprefix $(COV_OUT_$(block))/,runs annotated *.txt *.dat report.result))
+	@mkdir -p $(foreach block,$(1),$(COV_OUT_$(block))/runs)
 	@date +%s > $(COV_DIR)/start
-	-@$(MAKE) $(COV_MAKEFILES) --no-print-directory -k -j $(COV_JOBS) cov-runs
-	@$(MAKE) $(COV_MAKEFILES) --no-print-directory cov-report
+	-@$(MAKE) $(COV_MAKEFILES) --no-print-directory -k -j $(COV_JOBS) cov-runs COV_BLOCKS="$(1)"
+	@status=0; \
+	for block in $(1); do \
+	  $(MAKE) $(COV_MAKEFILES) --no-print-directory cov-report-$$block || status=1; \
+	done; \
+	echo "coverage: $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s in all"; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAIL" >&2; exit 1; fi; \
+	echo "coverage: PASS"
+endef
+
+coverage:
+	$(call cov_measure,$(COV_BLOCKS))
+
+coverage-pbch coverage-bpd: coverage-%:
+	$(call cov_measure,$*)
 
 cov-runs: $(COV_RESULTS)
 
 # Builds
+# The unit builds run side by side with fewer threads each, and the later -j
+# overrides the one in VL_FLAGS. The two top-level builds are the longest, so
+# they keep every thread.
+COV_TOP_BUILDS := top bpd_top
+COV_VL_FLAGS = $(VL_FLAGS) --coverage-line --coverage-user \
+  $(if $(filter $(COV_TOP_BUILDS),$(1)),,-j $(COV_BUILD_THREADS))
+cov_file_list = $(if $(filter top,$(1)),dv/tb/files.f,$(if $(filter bpd_top,$(1)),dv/bpd_tb/files.f,dv/tests/$(1)/files.f))
+cov_top_module = $(if $(filter top,$(1)),tb_top,tb_$(1))
+
 $(COV_DIR)/vl/%/Vtb: COV_FORCE
 	@mkdir -p $(COV_DIR)/vl/$*
 	@echo "coverage: building $*"
-	@$(VERILATOR) $(call COV_VL_FLAGS,$*) -f $(if $(filter top,$*),dv/tb/files.f,dv/tests/$*/files.f) \
-	  --top-module $(if $(filter top,$*),tb_top,tb_$*) -Mdir $(COV_DIR)/vl/$* -o Vtb \
+	@$(VERILATOR) $(call COV_VL_FLAGS,$*) -f $(call cov_file_list,$*) \
+	  --top-module $(call cov_top_module,$*) -Mdir $(COV_DIR)/vl/$* -o Vtb \
 	  > $(COV_DIR)/vl/$*/build.log 2>&1 \
 	  || { tail -n 30 $(COV_DIR)/vl/$*/build.log; echo "coverage: build of $* failed" >&2; exit 1; }
 
@@ -71,67 +124,76 @@ COV_FORCE:
 .PRECIOUS: $(COV_DIR)/vl/%/Vtb
 
 # Runs
-# $(call cov_run,<name>,<binary>,<plusargs>) writes <name>.result with PASS,
-# KNOWN or FAIL and the seconds taken. Only a passing run keeps its .dat.
+# $(call cov_run,<name>,<binary>,<plusargs>,<folder>) writes <name>.result
+# with PASS, KNOWN or FAIL and the seconds taken. Only a passing run keeps its
+# .dat.
 define cov_run
 	@start=$$(date +%s); \
 	timeout $(COV_TIMEOUT) $(2) +seed=$(COV_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$$(( $(COV_SEED) + 1 )) $(3) \
-	  +verilator+coverage+file+$(COV_DIR)/runs/$(1).dat > $(COV_DIR)/runs/$(1).log 2>&1; \
+	  +verilator+coverage+file+$(4)/$(1).dat > $(4)/$(1).log 2>&1; \
 	exit_code=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	if [ $$exit_code -eq 0 ] && grep -q '^TEST PASSED' $(COV_DIR)/runs/$(1).log \
-	    && [ -s $(COV_DIR)/runs/$(1).dat ]; then \
+	if [ $$exit_code -eq 0 ] && grep -q '^TEST PASSED' $(4)/$(1).log \
+	    && [ -s $(4)/$(1).dat ]; then \
 	  result=PASS; \
 	else \
-	  rm -f $(COV_DIR)/runs/$(1).dat; \
+	  rm -f $(4)/$(1).dat; \
 	  if echo " $(KNOWN_ISSUES) " | grep -q " $(1) "; then result=KNOWN; else result=FAIL; fi; \
 	  [ $$exit_code -eq 124 ] && echo "coverage: $(1) timed out after $(COV_TIMEOUT) s" >&2; \
-	  tail -n 5 $(COV_DIR)/runs/$(1).log; \
+	  tail -n 5 $(4)/$(1).log; \
 	fi; \
-	echo "$$result $(1) $${seconds}s exit $$exit_code" | tee $(COV_DIR)/runs/$(1).result
+	echo "$$result $(1) $${seconds}s exit $$exit_code" | tee $(4)/$(1).result
 endef
 
-$(COV_DIR)/runs/unit_%.result: $(COV_DIR)/vl/%/Vtb
-	$(call cov_run,unit_$*,$<,)
+$(COV_OUT_pbch)/runs/unit_%.result: $(COV_DIR)/vl/%/Vtb
+	$(call cov_run,unit_$*,$<,,$(COV_OUT_pbch)/runs)
 
-$(COV_DIR)/runs/top_%.result: $(COV_DIR)/vl/top/Vtb
-	$(call cov_run,top_$*,$<,$(call cov_top_args,$*))
+$(COV_OUT_pbch)/runs/top_%.result: $(COV_DIR)/vl/top/Vtb
+	$(call cov_run,top_$*,$<,$(call cov_args,$*,$(TOP_TESTS)),$(COV_OUT_pbch)/runs)
 
-# Merge and report
+$(COV_OUT_bpd)/runs/unit_%.result: $(COV_DIR)/vl/%/Vtb
+	$(call cov_run,unit_$*,$<,,$(COV_OUT_bpd)/runs)
+
+$(COV_OUT_bpd)/runs/bpd_top_%.result: $(COV_DIR)/vl/bpd_top/Vtb
+	$(call cov_run,bpd_top_$*,$<,$(call cov_args,$*,$(BPD_TOP_TESTS)),$(COV_OUT_bpd)/runs)
+
+# Merge and report, one block at a time
 # A run without a result had its build fail. A known issue keeps the target
-# green as in the test targets, but its coverage is not counted.
-cov-report:
-	@status=0; \
-	for run in $(COV_RUNS); do \
-	  if [ ! -f $(COV_DIR)/runs/$$run.result ]; then \
-	    echo "FAIL $$run not run" | tee $(COV_DIR)/runs/$$run.result; \
+# green as in the test targets, but its coverage is not counted. The block's
+# verdict also goes to report.result, which CI counts as a check.
+cov-report-%:
+	@out=$(COV_OUT_$*); status=0; \
+	echo "coverage of the $(COV_TITLE_$*)"; \
+	echo "FAIL coverage_$*" > $$out/report.result; \
+	for run in $(COV_RUNS_$*); do \
+	  if [ ! -f $$out/runs/$$run.result ]; then \
+	    echo "FAIL $$run not run" | tee $$out/runs/$$run.result; \
 	  fi; \
 	done; \
-	cat $(COV_RESULTS) > $(COV_DIR)/runs.txt; \
+	cat $(call cov_results,$*) > $$out/runs.txt; \
 	awk '$$1 == "FAIL" { print "coverage: run " $$2 " failed" > "/dev/stderr"; bad = 1 } \
 	  $$1 == "KNOWN" { print "coverage: run " $$2 " failed as listed in dv/known_issues.txt," \
 	    " its coverage is left out" } \
-	  END { exit bad }' $(COV_DIR)/runs.txt || status=1; \
-	dat_files=$$(ls $(COV_DIR)/runs/*.dat 2>/dev/null); \
+	  END { exit bad }' $$out/runs.txt || status=1; \
+	dat_files=$$(for run in $(COV_RUNS_$*); do \
+	  if [ -f $$out/runs/$$run.dat ]; then echo $$out/runs/$$run.dat; fi; done); \
 	if [ -z "$$dat_files" ]; then \
-	  echo "coverage: no run wrote coverage" >&2; exit 1; \
+	  echo "coverage: no run of the $(COV_TITLE_$*) wrote coverage" >&2; exit 1; \
 	fi; \
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$dat_files > $(COV_DIR)/merge.log 2>&1 \
-	  || { cat $(COV_DIR)/merge.log; echo "coverage: merge failed" >&2; exit 1; }; \
-	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-points $(COV_DIR)/merged.dat \
-	  > $(COV_DIR)/annotate.log 2>&1 \
-	  || { cat $(COV_DIR)/annotate.log; echo "coverage: annotation failed" >&2; status=1; }; \
-	echo "coverage: $$(echo $$dat_files | wc -w) runs merged into $(COV_DIR)/merged.dat"; \
-	python3 dv/scripts/coverage_report.py $(COV_DIR)/merged.dat --waivers $(COV_WAIVERS) \
-	  --rtl-list rtl/bpb_top.f --out $(COV_DIR) \
+	$(VERILATOR_COVERAGE) --write $$out/merged.dat $$dat_files > $$out/merge.log 2>&1 \
+	  || { cat $$out/merge.log; echo "coverage: merge failed" >&2; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $$out/annotated --annotate-points $$out/merged.dat \
+	  > $$out/annotate.log 2>&1 \
+	  || { cat $$out/annotate.log; echo "coverage: annotation failed" >&2; status=1; }; \
+	echo "coverage: $$(echo $$dat_files | wc -w) runs merged into $$out/merged.dat"; \
+	python3 dv/scripts/coverage_report.py $$out/merged.dat --waivers $(COV_WAIVERS_$*) \
+	  --rtl-list $(COV_RTL_$*) --prefix $(COV_PREFIX_$*) --out $$out \
 	  --min-line $(COV_MIN_LINE) --min-branch $(COV_MIN_BRANCH) \
-	  --cover-points $(COV_COVER_POINTS) --runs $$dat_files \
+	  $(COV_PLAN_$*) --runs $$dat_files \
 	  || status=1; \
-	if [ -f $(COV_DIR)/start ]; then \
-	  echo "coverage: $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s in all"; \
-	fi; \
-	if [ $$status -ne 0 ]; then echo "coverage: FAIL" >&2; exit 1; fi; \
-	echo "coverage: PASS"
+	if [ $$status -ne 0 ]; then echo "coverage: FAIL, $(COV_TITLE_$*)" >&2; exit 1; fi; \
+	echo "PASS coverage_$*" > $$out/report.result; \
+	echo "coverage: PASS, $(COV_TITLE_$*)"
 
 endif

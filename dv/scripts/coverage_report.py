@@ -17,6 +17,11 @@ class ReportError(Exception):
     pass
 
 
+# Code points of another block's RTL are left out, bins are kept
+def in_block(point, prefix):
+    return point.kind == "bin" or Path(point.file).name.startswith(prefix)
+
+
 class Point:
     def __init__(self, fields):
         self.file = fields["f"]
@@ -172,6 +177,22 @@ def read_waivers(path):
     return waivers
 
 
+# Cover point list: one covergroup.coverpoint a line, # comments
+def read_cover_points(path):
+    names = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if not text:
+                continue
+            if not re.match(r"^\w+\.\w+$", text):
+                raise ReportError(f"{path}:{number}: '{text}' is not covergroup.coverpoint")
+            names.append(text)
+    if not names:
+        raise ReportError(f"{path}: lists no cover point")
+    return names
+
+
 # Figures
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
@@ -197,27 +218,34 @@ def format_row(name, figures):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("coverage", help="merged coverage .dat")
-    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--waivers", required=True, nargs="+", help="waiver files")
     parser.add_argument("--rtl-list", required=True, help="file list of the shipped RTL")
+    parser.add_argument("--prefix", default="",
+                        help="name prefix of the block's RTL files; others are not counted")
     parser.add_argument("--out", required=True, help="report directory")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--cover-points", nargs="*", default=[],
                         help="cover points of the test plan, covergroup.coverpoint")
+    parser.add_argument("--cover-point-list", action="append", default=[],
+                        help="file of cover points of the test plan, one a line")
     parser.add_argument("--runs", nargs="*", default=[],
                         help="coverage .dat of each run, to name the runs that hit a bin")
     args = parser.parse_args()
 
     try:
-        points = read_points(args.coverage)
-        waivers = read_waivers(args.waivers)
+        points = [p for p in read_points(args.coverage) if in_block(p, args.prefix)]
+        waivers = [w for path in args.waivers for w in read_waivers(path)]
+        cover_points = list(args.cover_points)
+        for path in args.cover_point_list:
+            cover_points += read_cover_points(path)
         bin_runs = {}
         for path in args.runs:
             for point in read_points(path):
                 if point.kind == "bin" and point.count > 0:
                     bin_runs.setdefault(point.key(), []).append(Path(path).stem)
         shipped = [name for name in Path(args.rtl_list).read_text().split()
-                   if RTL_FILE.match(name)]
+                   if RTL_FILE.match(name) and Path(name).name.startswith(args.prefix)]
         source = {}
         for name in {p.file for p in points} | {w.file for w in waivers}:
             source[name] = Path(name).read_text().splitlines()
@@ -281,7 +309,7 @@ def main():
     if not bins:
         problems.append("the coverage data holds no cover point bins")
     names = sorted({p.cover_point() for p in bins})
-    for name in args.cover_points:
+    for name in cover_points:
         if name not in names:
             problems.append(f"cover point {name} of the test plan is not in the coverage data")
     unhit = [p for p in bins if p.count == 0 and p.waiver is None]
