@@ -70,6 +70,7 @@ module tb_bpd_ingest;
   localparam int REASONS = 5;
   localparam int TIMEOUT_CYCLES = 3000000;
   localparam int RANDOM_OCCASIONS = 150;
+  localparam int LONG_LATE_BEATS = 2700;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -697,6 +698,20 @@ module tb_bpd_ingest;
       expect_outcome(occasion, $sformatf("random occasion %0d", k));
       if (prng.chance(30)) repeat (prng.range(1, 30)) @(negedge clk);
     end
+
+    // A late occasion longer than twice the longest one still ends LATE, and
+    // the next occasion is framed as usual.
+    occasion = make_occasion(3, 16, NCCE_MAX);
+    occasion.gap_percent = 0;
+    while (occasion.data.size() < LONG_LATE_BEATS) begin
+      occasion.data.push_back(random_beat());
+      occasion.tuser.push_back(occasion.tuser[0]);
+    end
+    send(occasion);
+    expect_outcome(occasion, $sformatf("late occasion of %0d beats", LONG_LATE_BEATS));
+    occasion = make_occasion(3, 0, NCCE_MAX);
+    send(occasion);
+    expect_outcome(occasion, "occasion after a long late one");
 
     idle_until_free();
     repeat (10) @(negedge clk);
