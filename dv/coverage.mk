@@ -65,10 +65,14 @@ COV_RUNS_pbch := $(addprefix top_,$(call cov_names,$(TOP_TESTS))) $(addprefix un
 COV_RUNS_bpd := $(addprefix bpd_top_,$(call cov_names,$(BPD_TOP_TESTS))) \
   $(addprefix unit_,$(BPD_UNIT_TESTS))
 
-# Make starts prerequisites in the order given, so the longest runs are put
-# first and the short ones fill the slots at the end.
-COV_LONG_RUNS ?= bpd_top_retarget bpd_top_abort_stall bpd_top_abort_loss \
-  bpd_top_retarget_stall bpd_top_abort_queue bpd_top_throughput bpd_top_latency
+# The runs that took over 30 s with COV_JOBS=3 are listed first, longest
+# first. Make queues a run once its build is done, so short runs whose build
+# finished earlier can still start ahead of them.
+COV_LONG_RUNS ?= \
+  top_cfg_combine top_retarget_loss top_cfg_hypothesis_crc top_retarget \
+  top_cfg_lmax64 top_combine \
+  bpd_top_retarget bpd_top_abort_loss bpd_top_abort_stall bpd_top_retarget_stall \
+  bpd_top_abort_queue
 COV_ALL_RESULTS = $(foreach block,$(COV_BLOCKS),$(call cov_results,$(block)))
 COV_FIRST_RESULTS = $(foreach run,$(COV_LONG_RUNS),$(filter %/$(run).result,$(COV_ALL_RESULTS)))
 COV_RESULTS = $(COV_FIRST_RESULTS) $(filter-out $(COV_FIRST_RESULTS),$(COV_ALL_RESULTS))
