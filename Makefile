@@ -239,11 +239,11 @@ define check
 	else tail -n 30 $(RESULTS)/$(1).log; echo "FAIL $(1)" | tee $(RESULTS)/$(1).result; fi
 endef
 
-# CI runs every check once, side by side. The unit and top-level tests run
-# once each, from the coverage build with assertions on, so every run counts
-# both as a test and toward coverage.
-CI_CHECKS := ci-lint ci-elab ci-formal ci-py ci-sim ci-coverage ci-mutants \
-  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-test ci-bpd-sim
+# CI runs every check once, side by side. The unit and top-level tests of both
+# blocks run once each, from the coverage build with assertions on, so every
+# run counts both as a test and toward coverage.
+CI_CHECKS := ci-coverage ci-mutants ci-formal ci-lint ci-elab ci-py ci-sim \
+  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-sim
 .PHONY: $(CI_CHECKS)
 
 ci:
@@ -267,11 +267,20 @@ ci-py: test-py
 
 ci-sim: test-sim
 
+# One line for each run and one for each block's report. A block that was
+# not reported fails.
 ci-coverage:
-	$(call check,coverage,coverage)
-	@for result in $(COV_DIR)/runs/*.result; do \
-	  test -f "$$result" && cp "$$result" $(RESULTS)/; \
-	done; true
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory coverage > $(RESULTS)/coverage.log 2>&1 \
+	  || tail -n 30 $(RESULTS)/coverage.log
+	@$(foreach block,$(COV_BLOCKS),\
+	  if [ -f $(COV_OUT_$(block))/report.result ]; then \
+	    cp $(COV_OUT_$(block))/report.result $(RESULTS)/coverage_$(block).result; \
+	  else echo "FAIL coverage_$(block) not reported" > $(RESULTS)/coverage_$(block).result; fi; \
+	  for result in $(COV_OUT_$(block))/runs/*.result; do \
+	    test -f "$$result" && cp "$$result" $(RESULTS)/; \
+	  done;) true
+	@cat $(foreach block,$(COV_BLOCKS),$(RESULTS)/coverage_$(block).result)
 
 ci-mutants: mutants
 
@@ -282,8 +291,6 @@ ci-bpd-elab:
 	$(call check,elab_bpd,elab-bpd)
 
 ci-bpd-py: test-bpd-py
-
-ci-bpd-test: test-bpd
 
 ci-bpd-sim: test-bpd-sim
 
