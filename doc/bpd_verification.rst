@@ -273,11 +273,79 @@ and runs the unit test of its unit. A survivor that is equivalent to the
 original is proved so again by eqy on every run, and a waived row carries its
 reason in the table.
 
+Coverage
+--------
+
+We measure line and branch coverage of the decoder with Verilator, with the
+same rules and report script as for the PBCH block. ``make coverage`` builds
+every unit testbench of the decoder and the top-level testbench with line and
+user coverage, runs the unit tests and the top-level tests of the Makefile's
+lists on seed 1, and merges the passing runs of each block on their own.
+``make coverage-bpd`` measures the decoder alone. Only points in the
+``bpd_`` files of ``rtl/`` count toward the decoder's figures. The two PBCH
+units that the decoder reuses unchanged (``bpb_gold`` and ``bpb_list_sort``)
+are counted with the PBCH block, from the PBCH tests alone, so the PBCH
+figures are the same as before.
+
+The target fails when lines or branches of the decoder fall under 90 %, when
+a build or a run fails, when a cover point of ``dv/bpd_tb/cover_points.txt``
+is missing from the data, or when a bin of any covergroup or cover property is
+neither hit nor waived. Bin waivers are kept in ``dv/bpd_tb/cover_waivers.txt``
+and RTL exclusions in ``dv/bpd_coverage_waivers.txt``. A missing file, a
+waiver that matches no point and a waived point that is hit fail the target
+too. The report is written to ``build/coverage/bpd``, with the annotated
+sources, the missed points and every bin with the runs that hit it.
+
+The last full run, on seed 1, merged the 41 passing runs of the decoder:
+
+==========  ========  ======  ========  =======
+Points      Counted   Hit     Coverage  Waived
+==========  ========  ======  ========  =======
+Lines       445       445     100.0 %   1
+Branches    582       582     100.0 %   0
+==========  ========  ======  ========  =======
+
+One branch was missed before, the stop of the beat count of ``bpd_ingest`` at
+its top. The ingest unit test now sends a late occasion of 2,700 beats, longer
+than twice the longest occasion, and checks that it ends LATE and that the next
+occasion is framed as usual. A count that wrapped would end it EARLY.
+
+One point is excluded:
+
+===============  ====================================  ==========================
+File             Point                                 Reason
+===============  ====================================  ==========================
+``bpd_search``   default arm of the engine state case  ``state_reg`` is only ever
+                                                       written with the six
+                                                       ``ST_`` codes, so codes 6
+                                                       and 7 never occur
+===============  ====================================  ==========================
+
+The cover point check did not pass in that run. Of the 38 bins in the data,
+the 32 that can occur were hit. The other six are cells of the malformed
+reason crossed with the occasion length, and the waiver file named the one it
+waives ``reason_3_x_one_beat``, while Verilator names array bins
+``reason[3]_x_one_beat``. Those six cells must be waived by the names the data
+carries before the target passes.
+
 CI
 --
 
-CI runs the PDCCH decoder's lint, elaboration, Python self test, unit and
-top-level tests, its simulator runs and its mutants beside the PBCH block's
-checks. Coverage, formal proofs and layout of the PDCCH decoder are not part
-of it yet. The run times of the whole CI are in the README.
+CI runs the PDCCH decoder's lint, elaboration, Python self test, simulator
+runs and mutants beside the PBCH block's checks. Its unit and top-level tests
+run once, inside the coverage check, from the coverage build with assertions
+on, so every run counts both as a test and toward coverage. Each run leaves
+its own PASS or FAIL line, and each block's report one more
+(``coverage_bpd``). The tests of both blocks share one pool of make jobs, with
+the longest runs listed first. ``make test-bpd`` still builds and runs the tests without
+coverage. Formal proofs and layout of the PDCCH decoder are not part of CI
+yet.
 
+From clean builds, ``make coverage`` of both blocks took 1,298 s with three
+make jobs and two build threads (``COV_JOBS=3 COV_BUILD_THREADS=2 JOBS=2``),
+on the eight-core build machine while other jobs kept its load average
+between 9 and 14. All 81 runs passed, and the runs alone took 1,091 s of the machine's time.
+The longest were the PBCH tests ``cfg_combine`` and ``retarget_loss`` (about
+four minutes each) and the two top-level builds (six and eight minutes). The
+whole CI was not run again after this change, so the README's CI times predate
+it.
