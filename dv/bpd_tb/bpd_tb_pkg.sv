@@ -405,6 +405,8 @@ package bpd_tb_pkg;
 
   // Ledger of accepted occasions against records and counters
   class bpd_scoreboard;
+    // Cleared where no probe reaches unit ports (the flat netlist)
+    bit probed = 1;
     bpd_model model;
     bpd_occ occs[$];
     bpd_occ current;
@@ -857,7 +859,7 @@ package bpd_tb_pkg;
       check_irq_line(e.irq);
       first_beat_now = 0;
       if (e.beat) on_beat(e);
-      on_probe(e);
+      if (probed) on_probe(e);
       if (e.m_beat) on_rec_beat(e);
       foreach (aborts[a])
         if (!aborts[a].done) begin
@@ -893,7 +895,7 @@ package bpd_tb_pkg;
         o.first_cycle = cycle;
         o.expected_beats = 9 * cfg_ncce(o.snap);
         if (cfg_enable(o.snap) && o.slotnum <= 159) o.expansion = new(o.snap, int'(o.slotnum));
-        if (!e.occ_start) fail("first beat taken without occ_start at bpd_ingest's ports");
+        if (probed && !e.occ_start) fail("first beat taken without occ_start at bpd_ingest's ports");
         o.slot = e.occ_start_slot;
         o.buffer = e.occ_start_buf;
         slot_occ[o.slot] = o;

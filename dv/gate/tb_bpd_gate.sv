@@ -77,6 +77,7 @@ module tb_bpd_gate;
     function new(virtual bpd_soft_if s, virtual bpd_rec_if r, virtual bpd_apb_if a,
                  virtual bpd_sys_if y);
       super.new(s, r, a, y);
+      sb.probed = 0;
       if (!$value$plusargs("occasions=%d", occasions)) occasions = 4;
       if (!$value$plusargs("min_detections=%d", min_detections)) min_detections = occasions;
     endfunction
