@@ -2,7 +2,7 @@
 
 This repository holds two 5G NR receiver blocks for a multi-carrier scanner,
 each usable alone: an eight-context PBCH decoder (`bpb_top`, release 1.0) and
-a PDCCH blind-search decoder for DCI candidates (`bpd_top`, first version).
+a PDCCH blind-search decoder for DCI candidates (`bpd_top`, release 1.0).
 Both run on one 61.44 MHz clock and target IHP SG13G2. The RTL is
 Verilog-2005 and the testbenches class-based SystemVerilog.
 
@@ -156,9 +156,10 @@ every accepted occasion ends in exactly one occasion record. It shares no port
 or register with the PBCH decoder, and instantiates the PBCH decoder's Gold
 generator and 16-to-L sorter unchanged.
 
-This is the first version. Every feature of its specification is in RTL and
-exercised at the top level, and the figures below are measured. Coverage,
-formal proofs, layout and the release of this block are later work.
+This is release 1.0 (the VERSION register reads 0x0001_0000). Every feature
+of its specification is in, one whole instance is laid out and timed at both
+corners, its netlists are proved equal to the RTL, and no data corruption or
+hang is known. The open points are listed under known issues below.
 
 ```
               APB4                                               irq
