@@ -72,8 +72,11 @@ module bpd_post (
   localparam [2:0] OCC_BEATS = `BPD_OCC_BEATS;
 
   // The detection record has reserved bits between its payload and its RNTI,
-  // which the serializer does not store. The occasion record lies below them.
-  localparam GAP_LSB = `BPD_DET_PAYLOAD_LSB + PAY_W;
+  // which the serializer does not store. The gap starts above the occasion
+  // record too, so that record stays whole also for a smaller payload width.
+  localparam PAY_END = `BPD_DET_PAYLOAD_LSB + PAY_W;
+  localparam OCC_REC_W = `BPD_OCC_BEATS * `BPD_BEAT_W64;
+  localparam GAP_LSB = (PAY_END > OCC_REC_W) ? PAY_END : OCC_REC_W;
   localparam GAP_W = `BPD_DET_W - `BPD_RNTI_W - GAP_LSB;
   localparam SER_W = `BPD_DET_W - GAP_W;
 
