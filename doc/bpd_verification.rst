@@ -474,56 +474,58 @@ waiver that matches no point and a waived point that is hit fail the target
 too. The report is written to ``build/coverage/bpd``, with the annotated
 sources, the missed points and every bin with the runs that hit it.
 
-The last full run, on seed 1, merged the 41 passing runs of the decoder:
+The figures below come from the coverage check of a full CI run on seed 1,
+which merged the 43 passing runs of the decoder, with the exclusions of the
+table after it:
 
 ==========  ========  ======  ========  =======
 Points      Counted   Hit     Coverage  Waived
 ==========  ========  ======  ========  =======
-Lines       445       445     100.0 %   1
-Branches    582       582     100.0 %   0
+Lines       454       454     100.0 %   6
+Branches    582       582     100.0 %   1
+Cover bins  150       150     100.0 %   24
 ==========  ========  ======  ========  =======
 
-One branch was missed before, the stop of the beat count of ``bpd_ingest`` at
-its top. The ingest unit test now sends a late occasion of 2,700 beats, longer
-than twice the longest occasion, and checks that it ends LATE and that the next
-occasion is framed as usual. A count that wrapped would end it EARLY.
+Without the exclusions, 454 of 460 line points were hit (98.7 %). One
+branch was missed before this work, the stop of the beat count of
+``bpd_ingest`` at its top. The ingest unit test now sends a late occasion of
+2,700 beats, longer than twice the longest occasion, and checks that it ends
+LATE and that the next occasion is framed as usual. A count that wrapped
+would end it EARLY.
 
-One point is excluded:
+================  =====================================  ==========================
+File              Point                                  Reason
+================  =====================================  ==========================
+``bpd_search``    default arm of the engine state case   ``state_reg`` is only ever
+                                                         written with the six
+                                                         ``ST_`` codes, so codes 6
+                                                         and 7 never occur
+``bpd_regs_ctx``  the six lines of ``fields_width``      a constant function that
+                                                         sizes the field registers
+                                                         at elaboration, so no run
+                                                         executes it
+================  =====================================  ==========================
 
-===============  ====================================  ==========================
-File             Point                                 Reason
-===============  ====================================  ==========================
-``bpd_search``   default arm of the engine state case  ``state_reg`` is only ever
-                                                       written with the six
-                                                       ``ST_`` codes, so codes 6
-                                                       and 7 never occur
-===============  ====================================  ==========================
-
-The cover point check did not pass in that run. Of the 38 bins in the data,
-the 32 that can occur were hit. The other six are cells of the malformed
-reason crossed with the occasion length, and the waiver file named the one it
-waives ``reason_3_x_one_beat``, while Verilator names array bins
-``reason[3]_x_one_beat``. Those six cells must be waived by the names the data
-carries before the target passes.
+The 24 waived bins are cells of three crosses that cannot occur, each with its
+reason in ``dv/bpd_tb/cover_waivers.txt``: six cells of the malformed reason
+crossed with the occasion length (a tuser change needs a second beat, an
+early ``tlast`` never gives an exact or long occasion, a late one is always
+long), seven cells of the outcome crossed with the phase (no COMPLETE record
+before the record is queued, no MALFORMED occasion expands or decodes), and
+eleven cells of the rate-matching mode crossed with AL and N (for E = 108 ·
+AL, AL 8 and 16 always repeat at N = 512, AL 4 always punctures, and AL 1 and
+2 never repeat, by the rules of TS 38.212 section 5.4.1).
 
 CI
 --
 
-CI runs the PDCCH decoder's lint, elaboration, Python self test, simulator
-runs and mutants beside the PBCH block's checks. Its unit and top-level tests
-run once, inside the coverage check, from the coverage build with assertions
-on, so every run counts both as a test and toward coverage. Each run leaves
-its own PASS or FAIL line, and each block's report one more
-(``coverage_bpd``). The tests of both blocks share one pool of make jobs, with
-the longest runs listed first. ``make test-bpd`` still builds and runs the tests without
-coverage. Formal proofs and layout of the PDCCH decoder are not part of CI
-yet.
-
-From clean builds, ``make coverage`` of both blocks took 1,298 s with three
-make jobs and two build threads (``COV_JOBS=3 COV_BUILD_THREADS=2 JOBS=2``),
-on the eight-core build machine while other jobs kept its load average
-between 9 and 14. All 81 runs passed, and the runs alone took 1,091 s of the machine's time.
-The longest were the PBCH tests ``cfg_combine`` and ``retarget_loss`` (about
-four minutes each) and the two top-level builds (six and eight minutes). The
-whole CI was not run again after this change, so the README's CI times predate
-it.
+CI runs the PDCCH decoder's lint, elaboration, Python self test, formal
+proofs, simulator runs and mutants beside the PBCH block's checks. Its unit
+and top-level tests run once, inside the coverage check, from the coverage
+build with assertions on, so every run counts both as a test and toward
+coverage. Each run leaves its own PASS or FAIL line, and each block's report
+one more (``coverage_bpd``). The tests of both blocks share one pool of make
+jobs, with the longest runs listed first. ``make test-bpd`` still builds and
+runs the tests without coverage. Layout, equivalence and the gate-level runs
+stay outside CI (``make pnr-bpd``, ``make gate-bpd``). The run times of the
+whole CI are in the README.
