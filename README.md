@@ -229,8 +229,24 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
 | Delay of the other contexts' records by aborts and retargets, against the same traffic without them | at most one blind decode | 0 cycles, against 1,389 cycles of one blind decode at the ports | `make test` (top-level tests `abort_stall`, `retarget_stall`) |
 | Missed detection, L = 8, A = 40, QPSK over AWGN, Es/N0 at 10 % against a floating-point CA-SCL model, 2,000 blocks per point, 0.25 dB grid, soft bits at an rms of 6 steps | within 0.25 dB | AL 1 (shortened): 2.14 dB against 2.12 dB, +0.02 dB. AL 4 (punctured): −5.27 dB against −5.29 dB, +0.02 dB. AL 16 (repeated): −11.17 dB against −11.27 dB, +0.11 dB. Run on the RTL, every result equal to the bit-exact model | `make bpd-md` |
 | False detection, noise-only occasions, four RNTIs, L = 8 | at most 1 in 100,000 blind decodes | 0 in 100,004, run on the RTL | `make bpd-fd` |
-| Synthesis of `bpd_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 851,107 cells, 131,511 registers, 14.24 mm², worst setup slack +1.10 ns (+0.91 ns by the layout estimate) | `make synth-bpd` |
+| Synthesis of `bpd_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 852,287 cells, 131,510 registers, 14.25 mm², worst setup slack +0.59 ns (`psel` through the context read multiplexer into `prdata`), +0.04 ns by the layout estimate | `make synth-bpd` |
+| Layout of one whole instance, IHP SG13G2, 61.44 MHz: die and core area, utilization, cells | none given | die 26.28 mm² (5.13 × 5.13 mm), core 25.90 mm², utilization 59.4 %, 975,683 standard cells and 6 SRAM macros | `make pnr-bpd` |
+| Layout, worst setup and hold slack at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners | no negative slack | slow corner setup +0.42 ns (`pstrb[0]` into a context's commit error flag) and hold +0.16 ns, fast corner setup +3.85 ns and hold +0.02 ns | `make pnr-bpd` |
+| Layout, unrouted nets, router DRC and antenna violations | none | 0 of 948,540 signal nets unrouted, 0 DRC violations, 0 antenna violations | `make pnr-bpd` |
+| Hold repair in the routed netlist | none given | 38,054 cells (36,169 delay cells and 1,885 buffers), about 0.60 mm², against about 54,000 delay cells in the PBCH layout | `make pnr-bpd` |
+| RTL line and branch coverage of the `bpd_` files, and the test plan's cover points | 90 %, and every bin hit or waived with a reason | 100 % of 454 line points (6 excluded) and of 582 branch points (1 excluded), 150 of 150 bins hit (24 impossible cross cells waived) | `make coverage` |
+| Formal proofs of bpd_post, bpd_ingest with bpd_seq, and the control of bpd_core | pass, a bounded proof with its depth | 8 of 8 tasks pass: 5 proved by induction, 1 bounded to depth 14, 2 covers that reach the events of the proofs | `make formal` |
 | Mutants | every one killed, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived | `make mutants` |
+| Equivalence of the synthesized netlist and of the routed netlist with the RTL | equivalent | both equivalent, the routed one through the netlist the layout started from | `make eq-synth-bpd`, `make eq-pnr-bpd` |
+| Synthesized netlist in the simulator: eight occasions with detections at 50 % record backpressure, and reset from unknown values | pass, and every control output known | pass (17 records checked, 9 of them detections), all six control outputs known | `make gate-sim-bpd`, `make gate-xcheck-bpd` |
+
+The layout figures are from one run of `make pnr-bpd` on the whole instance
+(not at reduced sizes or unit by unit) from the committed RTL, timed with the
+parasitics extracted from the routed design. It took 49 minutes on five cores
+after 6 minutes of synthesis, with a peak of 9.2 GB. An earlier run of the
+same flow on the RTL before the constant register bits were removed passed
+too (slow corner setup +0.17 ns, fast corner hold +0.05 ns). The equivalence
+proof of the synthesized netlist took 23 minutes and about 12 GB.
 
 ### Known issues
 
@@ -240,17 +256,58 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
   1 is still within 0.01 dB, but AL 4 misses by 1.40 dB and AL 16 does not
   reach 10 % inside the grid, because the 6-bit input clips at low Es/N0. The
   interface specification states the level that the figures assume.
-- Coverage, formal proofs, layout and the release checks of the PDCCH decoder
-  have not been run. `make coverage`, `make formal`, `make pnr` and `make
-  gate` cover the PBCH decoder only.
-- The margin of synthesis is about 1 ns at the slow corner (+1.10 ns, +0.91 ns
-  by the layout estimate), against +2.65 ns for the PBCH decoder, and no
-  layout has been tried. Synthesis keeps 284 register bits at a constant, and
-  they have not been reviewed one by one.
+- The error-rate, false-detection and long retargeting figures were measured
+  on the RTL before its constant register bits were removed. That change
+  keeps every port behaviour, and the unit and top-level tests pass on it,
+  but `make bpd-md`, `make bpd-fd` and `make bpd-retarget-full` were not run
+  again.
+- After an abort, the occasion slot and the CCE buffer stay owned while the
+  front end finishes a buffer read that it had started, up to 320 cycles
+  after the CMD write (289 cycles measured for an AL 16 job, test
+  `abort_slot`). A first version of that test expected the slot free as soon
+  as the ABORTED record had left, and failed. The design holds the slot so
+  that no new occasion can reuse it while a job of the old one is still in
+  the front end, so the specification was changed to state the bound.
+- The router's check is the only design-rule check of the layout, because the
+  PDK's KLayout DRC and LVS have not been run on the merged GDS. Static IR
+  drop is not analysed. The routed netlist is proved equal to the RTL but not
+  simulated, and no simulation uses layout delays.
+- Hold repair adds 38,054 cells. The inputs have a minimum delay of 0 ns
+  against a clock insertion delay of about 2.3 ns at the fast corner, so a
+  third of these cells sit on the paths from `rst_n` and the other inputs,
+  and the worst setup path at the slow corner (+0.42 ns) runs through them.
+  Sampled delay cells on register paths kept 0.4 to 0.9 ns more hold slack
+  than needed, for a reason not found. The clock tree's buffer distance of
+  200 µm made a deeper tree than without it (69 levels against 21, 4.9 ns of
+  insertion delay against 2.9 ns, when only the tree step was rerun), and the
+  whole layout has not been run without it.
+- The margin of synthesis is small at the slow corner (+0.59 ns, +0.04 ns by
+  the layout estimate), against +2.65 ns for the PBCH decoder. The layout
+  closes with +0.42 ns. Eleven register bits stay constant, each with its
+  reason in the design description.
+- The equivalence proofs treat the three unknown values that the checker's
+  reading of the RTL finds (a constant, an index, and the head-entry read of
+  bpd_post) as free, so they say nothing about the netlist where such a value
+  would be taken. The RTL has no unknown literal.
+- The gate-level test is narrow: eight noiseless occasions on two contexts,
+  with no abort, malformed input or noise. Every control output of `bpd_top`
+  is gated by `rst_n`, so the outputs are known in reset by construction, and
+  only the ID read after reset in `make gate-xcheck-bpd` says more.
+- `bpd_post_records` is bounded to depth 14, which reaches a malformed
+  record, a second job and an ABORTED record with a retired job, but not an
+  occasion record behind a detection of its own occasion (step 14) or a
+  duplicate (step 15). Those orders are checked in simulation only. The
+  proofs run at small sizes (a four-beat record queue, two jobs an occasion,
+  two contexts, N_CCE 1 or 2), and the bpd_core proof cuts the datapath to
+  free values, so it covers ordering and cancelling but not a decode that
+  finishes normally.
+- Verilator's line coverage counts blocks, not lines, and no expression or
+  toggle coverage is measured.
 - CI runs the retargeting test with 150 occasions per run, and `make
   bpd-retarget-full` (outside CI) with 1,000.
-- The team simulator runs the PDCCH unit tests and the top-level test `smoke`.
-  The other top-level tests run in Verilator only.
+- The team simulator runs the PDCCH unit tests with their bound checkers,
+  including the copies of the formal properties, and the top-level test
+  `smoke`. The other top-level tests run in Verilator only.
 - The cycle at which an ABORTED record takes its counts depends on timing, so
   the testbench accepts the counts of any point of the search and any prefix
   of the retired jobs, as the specification allows.
@@ -268,13 +325,11 @@ runs
 make ci
 ```
 
-That runs, side by side, for the PBCH decoder lint, elaboration, the formal
-proofs, the Python self test, the unit tests and a top-level smoke test in the
-team simulator, coverage (whose runs are the unit and top-level tests) and the
-mutants, and for the PDCCH decoder lint, elaboration, the Python self test,
-the unit and top-level tests in Verilator, the unit tests and a top-level
-smoke test in the team simulator, and its mutants. It ends with a line
-`N passed, M failed`. Other targets:
+That runs, side by side, for each block lint, elaboration, the formal proofs,
+the Python self test, the unit tests and a top-level smoke test in the team
+simulator, coverage (whose runs are the unit and top-level tests, each also
+counted as a test) and the mutants. It ends with a line `N passed, M failed`.
+Other targets:
 
 | Target | What it does |
 |---|---|
@@ -286,21 +341,20 @@ smoke test in the team simulator, and its mutants. It ends with a line
 | `make bler`, `make gain`, `make gain-rtl` | the PBCH error-rate targets (outside CI) |
 | `make bpd-md`, `make bpd-fd` | the PDCCH missed and false detection targets (outside CI) |
 | `make retarget-full`, `make bpd-retarget-full` | the long retargeting runs (outside CI) |
-| `make coverage` | line and branch coverage of the PBCH RTL and its test plan's cover points |
-| `make formal` | the SymbiYosys proofs of the PBCH decoder |
+| `make coverage` | line and branch coverage of the RTL of both blocks and their test plans' cover points, reported per block (`make coverage-pbch`, `make coverage-bpd` for one) |
+| `make formal` | the SymbiYosys proofs of both blocks |
 | `make mutants` | the one-line RTL mutants of the mutant table, both blocks |
 | `make pnr` | synthesis, place and route of one whole PBCH instance, and the layout check (release check, outside CI) |
 | `make gate` | equivalence of the PBCH synthesized and routed netlists, a top-level test on the synthesized netlist, and its reset from unknown values (release check, outside CI) |
+| `make pnr-bpd`, `make gate-bpd` | the same two release checks for one whole PDCCH instance (`make eq-synth-bpd`, `eq-pnr-bpd`, `gate-sim-bpd` and `gate-xcheck-bpd` for one part) |
 
 The tools and their versions, and which tool runs each step, are in
 [tools/README.rst](tools/README.rst). The scripts need py3gpp 0.6.0 and NumPy
 from PyPI. Tests that fail today without failing CI are listed in
 `dv/known_issues.txt` (it is empty at present).
 
-`.ci/run` from a clean clone with an empty HOME ended `169 passed, 0 failed`
-in 13.8 minutes on all eight cores of the build machine, for both blocks
-together. Pinned to six cores while another run used the other two, it took
-18.2 minutes. Pinned to two cores it took 58.3 minutes, on the tree before the
-last two changes to `bpd_rrc` and the sequencer's unit test (that run ended
-`168 passed, 1 failed`, the sequencer's unit test in the team simulator, whose
-testbench race was fixed afterwards).
+`.ci/run` from a clean clone with an empty HOME took 25.7 minutes on all eight
+cores of the build machine, for both blocks together, while a layout and an
+equivalence proof ran beside it (that run ended `174 passed, 1 failed`, the
+bounded bpd_post task, whose failure at the formal sizes was fixed in the RTL
+afterwards).
