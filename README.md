@@ -246,7 +246,9 @@ parasitics extracted from the routed design. It took 49 minutes on five cores
 after 6 minutes of synthesis, with a peak of 9.2 GB. An earlier run of the
 same flow on the RTL before the constant register bits were removed passed
 too (slow corner setup +0.17 ns, fast corner hold +0.05 ns). The equivalence
-proof of the synthesized netlist took 23 minutes and about 12 GB.
+proof of the routed netlist took 1 minute for the routed against the
+synthesized netlist and 9 minutes for the synthesized netlist against the
+RTL, at a peak of about 12 GB.
 
 ### Known issues
 
