@@ -305,6 +305,11 @@ RTL, at a peak of about 12 GB.
   finishes normally.
 - Verilator's line coverage counts blocks, not lines, and no expression or
   toggle coverage is measured.
+- On two cores CI takes 98.3 minutes for both blocks, 82 % of the 120
+  minutes it may take, where the aim is to stay well inside it. The coverage
+  runs (85 minutes there, with their two instrumented top-level builds) and
+  the 60 mutants, each rebuilt and run one at a time on two cores (98
+  minutes), share the two cores. Nothing was cut from CI to shorten it.
 - CI runs the retargeting test with 150 occasions per run, and `make
   bpd-retarget-full` (outside CI) with 1,000.
 - The team simulator runs the PDCCH unit tests with their bound checkers,
@@ -355,8 +360,12 @@ The tools and their versions, and which tool runs each step, are in
 from PyPI. Tests that fail today without failing CI are listed in
 `dv/known_issues.txt` (it is empty at present).
 
-`.ci/run` from a clean clone with an empty HOME took 25.7 minutes on all eight
-cores of the build machine, for both blocks together, while a layout and an
-equivalence proof ran beside it (that run ended `174 passed, 1 failed`, the
-bounded bpd_post task, whose failure at the formal sizes was fixed in the RTL
-afterwards).
+`.ci/run` from a clean clone with an empty HOME ended `175 passed, 0 failed`
+in 37.3 minutes pinned to six cores of the build machine while another run
+used the other two, for both blocks together. Coverage sets that time (34
+minutes, its two top-level builds and the longest PBCH runs), with the formal
+proofs at 17 minutes. An earlier run on all eight cores, beside a layout and
+an equivalence proof, took 25.7 minutes. Pinned to the other two cores, the
+same tree ended `175 passed, 0 failed` in 98.3 minutes (coverage 85 minutes,
+mutants 98, formal proofs 43), inside the 120 minutes that CI allows but
+with less room than before, as the known issue below says.
