@@ -475,7 +475,7 @@ too. The report is written to ``build/coverage/bpd``, with the annotated
 sources, the missed points and every bin with the runs that hit it.
 
 The figures below come from the coverage check of a full CI run on seed 1,
-which merged the 43 passing runs of the decoder, with the exclusions of the
+which merged the 46 passing runs of the decoder, with the exclusions of the
 table after it:
 
 ==========  ========  ======  ========  =======
