@@ -3,3 +3,4 @@ dv/models/RM_IHPSG13_2P_256x16_c2_bm_bist.v
 dv/models/RM_IHPSG13_1P_512x64_c2_bm_bist.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/models/RM_IHPSG13_1P_1024x8_c2_bm_bist.v
+dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.v

@@ -1,0 +1,308 @@
+SSB synchronizer design description
+===================================
+
+The SSB synchronizer runs two paths on one clock. The PSS path sees every
+sample once, in real time: a half-band filter, a correlator that forms a lag
+at every sample for all three PSS sequences, and a peak picker that turns
+threshold crossings into candidates. The job path works on one candidate at a
+time, out of real time: it reads the candidate's four symbols back from the
+sample ring, corrects the coarse offset, transforms them into one half of the
+grid buffer, and then detects the SSS and the DMRS on that half while the FFT
+fills the other half with the next job. The include file ``rtl/bss_defs.vh``
+holds every shared width, field and code named below, and
+``rtl/bss_tables.vh`` the constant tables, which ``rtl/gen/gen_bss_tables.py``
+writes.
+
+::
+
+                 APB4                                                   irq
+                  |                                                      ^
+            +----------+  configuration, generation, flush, counters +------+
+            | bss_regs |<-------------------------------------------->|      |
+            +----------+                                             |      |
+    s_axis  +------------+ filtered +---------+ lags +----------+     |      |
+    ------->| bss_ingest |--------->| bss_pss |----->| bss_peak |     |      |
+            | sample ring|          +---------+      | cand. q. |     |      |
+            +------------+                           +----------+     |      |
+               ^  | ring reads                  candidates |  ^       |      |
+               |  v                                        v  |cordic |      |
+            +---------+  grid writes  +----------+  +---------+ |      |      |
+            | bss_fft |-------------->| bss_grid |  | bss_seq |----------> m_axis
+            +---------+               | 2 halves |  +---------+ |      |
+                 ^ jobs               +----------+   |  |       |      |
+                 +-----------------------------------+  |  +------------+
+                                        |  ^            +->| bss_sss    |
+                                        |  +---------------| bss_dmrs   |
+                                        +----------------->| bss_cordic |
+                                           grid reads      +------------+
+
+Units
+-----
+
+==========  ==================================================================
+Unit        Work
+==========  ==================================================================
+bss_regs    APB4 slave, shadow and active configuration, commit check,
+            generation, commands, sample time latch, counters, interrupt
+bss_ingest  input FIFO, rate errors, sample index and time, segments, the
+            sample ring and its port arbitration, the half-band filter
+bss_pss     correlator delay line, three times two half correlations and the
+            window energy per lag
+bss_peak    detection test, three peak searches, coarse offset through the
+            CORDIC, candidate creation and the 16-entry candidate queue with
+            its truncation marks
+bss_cordic  vectoring CORDIC with normalization, pipelined, two clients
+bss_seq     candidate issue, grid half ownership, back-end sequencing, flush,
+            record assembly, record queue and ``m_axis``
+bss_fft     ring reads of a job, overrun and truncation checks, NCO, 256-point
+            pipelined FFT, bin selection into the grid
+bss_grid    the two grid halves (one 1024 x 32 macro each) and their ownership
+            multiplexers
+bss_sss     PSS channel estimate, SSS correlation over 336 hypotheses, SSS
+            test, fine offset, SSS and coherent power
+bss_dmrs    eight Gold generators, DMRS correlation in groups of four, best
+            and second best, DMRS test
+bss_compress  metric compression to 16 bits, combinational
+bss_top     instances and wiring only
+==========  ==================================================================
+
+Signals between units
+---------------------
+
+Every unit has ``clk`` and ``rst_n``. Buses named with a ``BSS_`` width are
+packed as ``rtl/bss_defs.vh`` lays them out. A pulse is high for one cycle.
+Per-sequence buses carry sequence u in bits W·u + W − 1 : W·u, and a complex
+value carries its real part in the low half.
+
+bss_ingest
+~~~~~~~~~~
+
+==============  ====  =====  =================================================
+Signal          Dir   Width  Meaning
+==============  ====  =====  =================================================
+s_axis_*        in    \      sample stream of the top
+cfg_gen         in    4      active generation, stamped on each sample
+hb_valid        out   1      filtered sample, at most one every two cycles
+hb_data         out   20     y(n), imaginary part in 19:10
+hb_index        out   32     n
+hb_restart      out   1      n is the first sample of a segment
+hb_gen          out   4      generation stamped on sample n
+hb_tag          out   4      segment tag of sample n
+ring_rd_req     in    1      read request of ``bss_fft``
+ring_rd_addr    in    11     word address, sample s sits in word (s mod 4096)
+                             >> 1, lane s mod 2 (lane 0 in bits 31:0)
+ring_rd_gnt     out   1      request taken in this cycle
+ring_rd_valid   out   1      data of a granted read, two cycles after the grant
+ring_rd_data    out   64     two samples
+ring_count      out   32     samples 0 to ring_count − 1 are in the ring
+sample_count    out   32     samples accepted, low 32 bits of the sample time
+seg_change      out   1      pulse: a segment starts at seg_start
+seg_start       out   32     index of the first sample of the newest segment
+sample_time     out   48     samples accepted since reset
+ev_sample       out   1      pulse per accepted sample
+ev_rate_err     out   1      stalled cycle, tvalid high and tready low
+ev_segment      out   1      pulse when the first sample of a segment is
+                             accepted (not for the first after reset)
+==============  ====  =====  =================================================
+
+The ring takes a write when both samples of a word have left the FIFO. Writes
+have priority over reads on the macro port. ``seg_change`` pulses no later
+than the ring write that holds sample ``seg_start``, so no job can have read
+that sample when it sees the pulse.
+
+bss_pss
+~~~~~~~
+
+==============  ====  =====  =================================================
+Signal          Dir   Width  Meaning
+==============  ====  =====  =================================================
+hb_*            in    \      from ``bss_ingest``
+corr_valid      out   1      one lag
+corr_index      out   32     n
+corr_tested     out   1      n is at least 264 samples into its segment
+corr_restart    out   1      n is the first sample of a segment
+corr_gen        out   4      generation of sample n
+corr_tag        out   4      segment tag of sample n
+corr_c1         out   114    C1 of u = 0 to 2, 38 bits each (19 per part)
+corr_c2         out   114    C2, same layout
+corr_energy     out   27     E(n)
+==============  ====  =====  =================================================
+
+bss_peak
+~~~~~~~~
+
+==============  ====  =========  =============================================
+Signal          Dir   Width      Meaning
+==============  ====  =========  =============================================
+corr_*          in    \          from ``bss_pss``
+cfg_active      in    CFG_W      active configuration
+cfg_gen         in    4          active generation
+cordic_valid    out   1          CORDIC request, client A, always taken
+cordic_x        out   40         P.re
+cordic_y        out   40         P.im
+cordic_done     in    1          result of the oldest client A request
+cordic_angle    in    16         angle
+seg_change      in    1          from ``bss_ingest``, marks queued candidates
+seg_start       in    32
+cand_valid      out   1          head of the candidate queue
+cand_ready      in    1          head taken
+cand_data       out   CAND_W     candidate descriptor
+cand_level      out   5          candidates queued
+ev_cand         out   1          pulse: a candidate entered the queue
+ev_drop         out   1          pulse: a candidate was dropped
+==============  ====  =========  =============================================
+
+When the active generation differs from the one of the lag being tested,
+``bss_peak`` loads the active configuration and generation with that lag and
+keeps them for the following lags of the same stamp. The truncation mark of a
+queued candidate is set in the cycle of ``seg_change`` when seg_start − w ≤
+1077, and a candidate in the CORDIC when it enters the queue is checked
+against the newest segment start the same way.
+
+bss_cordic
+~~~~~~~~~~
+
+==============  ====  =====  =================================================
+Signal          Dir   Width  Meaning
+==============  ====  =====  =================================================
+a_valid         in    1      client A request (``bss_peak``), always taken
+a_x, a_y        in    40     vector
+a_done          out   1      client A result
+b_valid         in    1      client B request (``bss_sss``)
+b_ready         out   1      client B taken, low while a_valid is high
+b_x, b_y        in    40     vector
+b_done          out   1      client B result
+angle           out   16     angle of the request that is done
+==============  ====  =====  =================================================
+
+The latency from request to done is fixed (``BSS_CORDIC_LAT`` in the unit)
+and requests can come every cycle.
+
+bss_seq
+~~~~~~~
+
+==============  ====  =========  =============================================
+Signal          Dir   Width      Meaning
+==============  ====  =========  =============================================
+cand_valid      in    1          from ``bss_peak``
+cand_ready      out   1
+cand_data       in    CAND_W
+cand_level      in    5
+seg_change      in    1          marks a candidate held in ``bss_seq``
+seg_start       in    32
+flush_req       in    1          pulse from ``bss_regs``
+job_valid       out   1          job for ``bss_fft``
+job_ready       in    1
+job_data        out   JOB_W      job descriptor
+fft_flush       out   1          pulse: end the running FFT job FLUSHED
+fft_done        in    1          pulse: the running FFT job ended
+fft_status      in    2          its ending (``BSS_FFT_*``)
+grid_owner0     out   2          owner of half 0 (``BSS_OWNER_*``)
+grid_owner1     out   2          owner of half 1
+sss_start       out   1          pulse, with the four below
+sss_half        out   1
+sss_nid2        out   2
+sss_t_sss       out   16
+sss_abort       out   1          pulse: stop, no done follows
+sss_done        in    1          pulse with the result
+sss_result      in    SSS_RES_W
+dmrs_start      out   1          pulse, with the three below
+dmrs_half       out   1
+dmrs_nid        out   10
+dmrs_t_dmrs     out   16
+dmrs_abort      out   1          pulse: stop, no done follows
+dmrs_done       in    1
+dmrs_result     in    DMRS_RES_W
+m_axis_*        out   \          record stream of the top
+ev_record       out   1          pulse in the cycle after a record's last beat
+ev_status       out   3          its status
+ev_flush_done   out   1          pulse: a flush has ended
+flushing        out   1          a flush is in progress
+busy            out   1          a job is running
+==============  ====  =========  =============================================
+
+bss_fft
+~~~~~~~
+
+==============  ====  =======  ===============================================
+Signal          Dir   Width    Meaning
+==============  ====  =======  ===============================================
+job_valid       in    1        from ``bss_seq``
+job_ready       out   1        high when idle
+job_data        in    JOB_W
+flush           in    1        pulse: end the running job FLUSHED
+done            out   1        pulse: the job ended, all its bins written
+status          out   2        ``BSS_FFT_*``
+ring_rd_*       \     \        read port of ``bss_ingest``
+ring_count      in    32
+sample_count    in    32
+seg_change      in    1
+seg_start       in    32
+grid_wr_en      out   1        bin write
+grid_wr_half    out   1
+grid_wr_addr    out   10       256 l + k
+grid_wr_data    out   32       Y_l(k), imaginary part in 31:16
+==============  ====  =======  ===============================================
+
+A job that ends OVERRUN, TRUNCATED or FLUSHED may leave its half partly
+written. ``done`` comes only when no write of the job is still in flight.
+
+bss_grid
+~~~~~~~~
+
+==============  ====  =====  =================================================
+Signal          Dir   Width  Meaning
+==============  ====  =====  =================================================
+grid_owner0/1   in    2      from ``bss_seq``
+fft_wr_*        in    \      from ``bss_fft``, taken by the half it names if
+                             that half's owner is the FFT
+sss_rd_en       in    1      read, by the half it names if owned by the SSS
+sss_rd_half     in    1
+sss_rd_addr     in    10
+sss_rd_data     out   32     two cycles after sss_rd_en
+dmrs_rd_*       \     \      as sss_rd_*, for the owner DMRS
+==============  ====  =====  =================================================
+
+bss_sss and bss_dmrs
+~~~~~~~~~~~~~~~~~~~~
+
+==============  ====  =========  =============================================
+Signal          Dir   Width      Meaning
+==============  ====  =========  =============================================
+start           in    1          pulse with half, N_ID2 (or N_ID) and the
+                                 threshold
+abort           in    1          pulse: back to idle within 4 cycles, no done
+done            out   1          pulse with result
+result          out   RES_W      ``BSS_SSS_*`` or ``BSS_DMRS_*``
+rd_en           out   1          grid read
+rd_half         out   1
+rd_addr         out   10
+rd_data         in    32         two cycles after rd_en
+cordic_*        \     \          ``bss_sss`` only, client B of ``bss_cordic``
+==============  ====  =========  =============================================
+
+bss_regs
+~~~~~~~~
+
+==============  ====  =========  =============================================
+Signal          Dir   Width      Meaning
+==============  ====  =========  =============================================
+APB4, irq       \     \          of the top
+cfg_active      out   CFG_W      active configuration
+cfg_gen         out   4          active generation
+flush_req       out   1          pulse in the cycle after a FLUSH write
+sample_time     in    48         from ``bss_ingest``
+ev_*            in    \          counter events of the units above
+cand_level      in    5          for STATUS
+flushing, busy  in    1          for STATUS
+==============  ====  =========  =============================================
+
+Budgets
+-------
+
+A job takes 1,024 FFT input cycles, two reads a word, so the ring port
+carries one read every two cycles of a job and one write every four cycles
+at the case D rate. The back end of a job (SSS then DMRS) must end before the
+FFT of the next job, about 1,100 cycles. The record queue holds four records,
+so a flush of 16 queued candidates and a running job sends at most 4 + 17
+records, 42 beats, well inside the 128-cycle bound.
