@@ -410,8 +410,8 @@ reading and the SSS and DMRS stop within a few cycles. Records already in the
 record queue, and candidates that arrive after the write, are not affected.
 With ``m_axis_tready`` held high, the last FLUSHED record of a flush leaves
 within 128 cycles of the CMD write, whatever else is queued. IRQ bit
-FLUSH_DONE is set when it has left, or in the cycle after the write when the
-flush found nothing to end.
+FLUSH_DONE is set when it has left, or within three cycles of the write when
+the flush found nothing to end.
 
 Records
 -------
