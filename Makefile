@@ -93,9 +93,16 @@ BPD_TOP_TESTS := \
   list_rnti:+test=list_rnti \
   abort_slot:+test=abort_slot
 
+# SSB synchronizer: unit tests (dv/tests/<name>/, top tb_<name>) and
+# top-level tests (dv/bss_tb/, top tb_bss_top), name then plusargs
+BSS_UNIT_TESTS := bss_ingest bss_pss bss_peak bss_regs bss_fft bss_sss bss_dmrs bss_seq
+BSS_TOP_TESTS := \
+  smoke:+test=smoke
+
 # Units whose mutants run in CI
 MUTANT_UNITS := scd list ingest rrc mask post seq regs
 BPD_MUTANT_UNITS := bpd_core bpd_frozen bpd_ingest bpd_rrc bpd_search bpd_seq bpd_post bpd_regs
+BSS_MUTANT_UNITS :=
 
 # Tests that fail today, each with its reason in dv/known_issues.txt
 KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')
@@ -103,7 +110,8 @@ KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_is
 RESULTS := $(BUILD)/results
 
 .PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary mutants \
-  lint-bpd test-bpd test-bpd-unit test-bpd-top test-bpd-py test-bpd-sim
+  lint-bpd test-bpd test-bpd-unit test-bpd-top test-bpd-py test-bpd-sim \
+  lint-bss test-bss test-bss-unit test-bss-top
 
 all: lint test elab
 
@@ -119,6 +127,11 @@ lint-bpd:
 	$(SLANG) -f rtl/bpd_top.f -f dv/models/models.f --top bpd_top --quiet
 	@echo "lint: PASS bpd_top"
 
+lint-bss:
+	$(VERILATOR) --lint-only -Wall -f rtl/bss_top.f -f dv/models/models.f --top-module bss_top
+	$(SLANG) -f rtl/bss_top.f -f dv/models/models.f --top bss_top --quiet
+	@echo "lint: PASS bss_top"
+
 # Verilator builds, one per testbench
 $(BUILD)/vl/%/Vtb: FORCE
 	@mkdir -p $(BUILD)/vl/$*
@@ -130,6 +143,11 @@ $(BUILD)/vl/bpd_top/Vtb: FORCE
 	@mkdir -p $(BUILD)/vl/bpd_top
 	@$(VERILATOR) $(VL_FLAGS) -f dv/bpd_tb/files.f --top-module tb_bpd_top -Mdir $(BUILD)/vl/bpd_top -o Vtb \
 	  > $(BUILD)/vl/bpd_top/build.log 2>&1 || { tail -n 30 $(BUILD)/vl/bpd_top/build.log; exit 1; }
+
+$(BUILD)/vl/bss_top/Vtb: FORCE
+	@mkdir -p $(BUILD)/vl/bss_top
+	@$(VERILATOR) $(VL_FLAGS) -f dv/bss_tb/files.f --top-module tb_bss_top -Mdir $(BUILD)/vl/bss_top -o Vtb \
+	  > $(BUILD)/vl/bss_top/build.log 2>&1 || { tail -n 30 $(BUILD)/vl/bss_top/build.log; exit 1; }
 
 FORCE:
 
@@ -173,6 +191,19 @@ test-bpd-top: $(if $(strip $(BPD_TOP_TESTS)),$(BUILD)/vl/bpd_top/Vtb)
 	$(foreach t,$(BPD_TOP_TESTS),$(call run_bpd_top,$(t)))
 
 test-bpd: test-bpd-unit test-bpd-top
+
+# SSB synchronizer tests
+define run_bss_top
+$(call run_test,bss_top_$(firstword $(subst :, ,$(1))),$(BUILD)/vl/bss_top/Vtb,$(word 2,$(subst :, ,$(1))))
+
+endef
+
+test-bss-unit: $(addprefix unit-,$(BSS_UNIT_TESTS))
+
+test-bss-top: $(if $(strip $(BSS_TOP_TESTS)),$(BUILD)/vl/bss_top/Vtb)
+	$(foreach t,$(BSS_TOP_TESTS),$(call run_bss_top,$(t)))
+
+test-bss: test-bss-unit test-bss-top
 
 # PDCCH decoder retargeting loss over 1,000 occasions per run, outside CI
 .PHONY: bpd-retarget-full
@@ -227,13 +258,14 @@ test-py:
 mutants:
 	@mkdir -p $(RESULTS)
 	-@python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) \
-	  --units $(MUTANT_UNITS) $(BPD_MUTANT_UNITS)
+	  --units $(MUTANT_UNITS) $(BPD_MUTANT_UNITS) $(BSS_MUTANT_UNITS)
 	@if [ -s $(BUILD)/mutants/results.txt ]; then cp $(BUILD)/mutants/results.txt $(RESULTS)/mutants.result; \
 	else echo "FAIL mutants no results" > $(RESULTS)/mutants.result; fi
 
 test:
 	@rm -rf $(RESULTS)
-	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim test-bpd-py test-bpd test-bpd-sim
+	-@$(MAKE) --no-print-directory -k test-py test-unit test-top test-sim test-bpd-py test-bpd test-bpd-sim \
+	  test-bss
 	@$(MAKE) --no-print-directory summary
 
 # A make target as one CI check: $(call check,<name>,<target>)
@@ -248,7 +280,7 @@ endef
 # blocks run once each, from the coverage build with assertions on, so every
 # run counts both as a test and toward coverage.
 CI_CHECKS := ci-coverage ci-mutants ci-formal ci-lint ci-elab ci-py ci-sim \
-  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-sim
+  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-sim ci-bss-lint ci-bss-elab ci-bss-test
 .PHONY: $(CI_CHECKS)
 
 ci:
@@ -298,6 +330,14 @@ ci-bpd-elab:
 ci-bpd-py: test-bpd-py
 
 ci-bpd-sim: test-bpd-sim
+
+ci-bss-lint:
+	$(call check,lint_bss,lint-bss)
+
+ci-bss-elab:
+	$(call check,elab_bss,elab-bss)
+
+ci-bss-test: test-bss
 
 summary:
 	@cat $(RESULTS)/*.result 2>/dev/null | awk '\
