@@ -152,3 +152,17 @@ elab-bpd:
 synth-bpd:
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=bpd_top SYNTH_FILELIST=rtl/bpd_top.f \
 	  SYNTH_SDC=syn/bpd_top.sdc SYNTH_DIR=$(FLOW_BUILD)/synth-bpd BPB_MACROS="$(BPD_MACROS)"
+
+# SSB synchronizer
+# The same elaboration and synthesis steps on bss_top, with its macros.
+BSS_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist
+
+.PHONY: elab-bss synth-bss
+elab-bss:
+	@$(MAKE) --no-print-directory elab ELAB_TOP=bss_top ELAB_FILELIST=rtl/bss_top.f \
+	  ELAB_DIR=$(FLOW_BUILD)/elab-bss BPB_MACROS="$(BSS_MACROS)"
+
+synth-bss:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=bss_top SYNTH_FILELIST=rtl/bss_top.f \
+	  SYNTH_SDC=syn/bss_top.sdc SYNTH_DIR=$(FLOW_BUILD)/synth-bss BPB_MACROS="$(BSS_MACROS)"
