@@ -1,10 +1,12 @@
 // Metric compression to 16 bits: exponent e in 15:10 is the smallest shift
 // that brings the value below 1024, and the mantissa is the value shifted by e.
+`include "bss_defs.vh"
+
 module bss_compress #(
     parameter IN_W = 64
 ) (
     input  wire [               IN_W-1:0] value,
-    output wire [`BSS_CMETRIC_W-1:0] packed
+    output wire [`BSS_CMETRIC_W-1:0] compressed
 );
 
   localparam MANT_W = `BSS_CMETRIC_MANT_W;
@@ -26,6 +28,6 @@ module bss_compress #(
     shifted = value >> exponent;
   end
 
-  assign packed = {exponent, shifted[MANT_W-1:0]};
+  assign compressed = {exponent, shifted[MANT_W-1:0]};
 
 endmodule
