@@ -13,7 +13,10 @@ module bss_compress #(
   localparam EXP_W = `BSS_CMETRIC_W - MANT_W;
 
   reg [EXP_W-1:0] exponent;
+  // Only the mantissa bits of the shifted value are kept
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [ IN_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer bit_index;
 
