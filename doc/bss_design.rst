@@ -105,7 +105,9 @@ ev_segment      out   1      pulse when the first sample of a segment is
                              accepted (not for the first after reset)
 ==============  ====  =====  =================================================
 
-The ring takes a write when both samples of a word have left the FIFO. Writes
+The ring takes a write when both samples of a word have left the FIFO. After reset the
+words that hold samples −12 to −1 are written with zeros before any read is
+granted, so the window of the earliest candidate reads zeros there. Writes
 have priority over reads on the macro port. ``seg_change`` pulses no later
 than the ring write that holds sample ``seg_start``, so no job can have read
 that sample when it sees the pulse.
@@ -156,8 +158,8 @@ When the active generation differs from the one of the lag being tested,
 ``bss_peak`` loads the active configuration and generation with that lag and
 keeps them for the following lags of the same stamp. The truncation mark of a
 queued candidate is set in the cycle of ``seg_change`` when seg_start − w ≤
-1077, and a candidate in the CORDIC when it enters the queue is checked
-against the newest segment start the same way.
+1077, and a candidate of an earlier lag than the newest segment start is
+checked the same way when it enters the queue.
 
 bss_cordic
 ~~~~~~~~~~

@@ -402,7 +402,13 @@ At a segment change whose first sample has index c, every candidate in the
 queue and the running job whose last sample w + 1077 is at or after c (32-bit
 difference c − w of at most 1077) is marked TRUNCATED. A marked job never
 reads sample c or later. Candidates whose last sample came before the change
-are not affected, since their samples are in the ring.
+are not affected, since their samples are in the ring, and neither are
+candidates whose lag lies at or after c.
+
+A window can reach back before the first sample of its candidate's segment,
+by up to 12 samples when a = 17 (the earliest tested lag has p = c + 5). Such
+a job reads those samples as they are in the ring, from the previous segment,
+and samples before index 0 read as zero.
 
 A flush (CMD bit FLUSH) marks the running job and every candidate in the
 candidate queue FLUSHED. The running job ends at its next step: the FFT stops

@@ -214,3 +214,82 @@ written. The rows below are the cases that broke it.
        duplicate matches a reported detection only, and an overflow
        detection is not remembered, so its copy is overflow too.
      - top-level test ``dup``, unit test ``bpd_post``
+
+SSB synchronizer plan review
+----------------------------
+
+The plan of the SSB synchronizer was reviewed in the same way before its RTL
+was written, and some figures were checked with a small floating-point model
+of the TS 38.211 sequences.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With the FFT window advanced a samples into the cyclic prefix, bin k
+       turns by 2π(k − 120)a/256, 0.1a rad between neighbouring DMRS REs.
+       Groups of four lose 4.8 dB of coherent power at a = 9 and 23.6 dB at
+       a = 17, and the wrong-i_bar rate at −4 dB rises from 0.1 % to 76 % at
+       a = 9. The PSS estimate cannot remove the ramp, because 80 of the 144
+       DMRS REs lie outside the PSS subcarriers.
+     - high
+     - Each window is fed to the FFT rotated, so that the estimated symbol
+       start is FFT input 0 and the advanced samples go last.
+     - unit test ``bss_fft`` (every advance), top-level cases at advances 0,
+       9 and 17
+   * - S2
+     - Eight co-timed cells of equal power leave each other at −8.5 dB SINR
+       on every SSS and PBCH RE, so "every candidate DETECTED" at eight cells
+       per case B position could not pass.
+     - high
+     - The load target is a scheduling target: every candidate gets its
+       record, none is dropped, overrun or truncated, and every record equals
+       the bit-exact model. Detection against the truth is judged by the
+       sensitivity target only.
+     - top-level load tests of case B and case D
+   * - S3
+     - All-zero input passed M ≥ T · E as 0 ≥ 0 at every lag and flooded the
+       candidate queue, and an all-zero grid could tie at N_ID1 = 0 and
+       i_bar = 0 and end DETECTED.
+     - high
+     - The PSS test is strict and needs the window energy at or above a
+       floor, and the SSS and DMRS tests are strict with normalizers that are
+       never zero.
+     - top-level cases with all-zero and LSB-only input, unit tests
+       ``bss_peak`` and ``bss_sss``
+   * - S4
+     - A commit during an open peak search produced a candidate with the new
+       generation from a peak found under the old configuration, and a
+       change of W moved the report.
+     - medium
+     - A change of configuration between two lags discards every open
+       search uncounted, as a segment change does, so each search runs under
+       one configuration from its first lag to its candidate.
+     - unit test ``bss_peak`` (generation change in an open search)
+   * - S5
+     - A correlator on the 128-point grid sees a PSS that starts on an odd
+       sample half a lag off its taps, and loses 3.4 dB.
+     - medium
+     - The correlator forms a lag at every sample of the 256-point grid.
+     - unit test ``bss_pss`` (odd and even starts), top-level cases on odd
+       timing
+   * - S6
+     - A one-port 1024 × 32 macro was said not to exist in the PDK.
+     - low, rejected
+     - RM_IHPSG13_1P_1024x32_c2_bm_bist is in the PDK, so each grid half
+       keeps one.
+     - elaboration with the macro models (``make elab-bss``)
+   * - S7
+     - If the FFT's tail drains only when the next job's input arrives, a
+       single cell or the last job of a burst has no record until another
+       candidate comes.
+     - low
+     - The FFT pipeline drains on its own.
+     - unit test ``bss_fft`` (last job with no later job), top-level single
+       SSB case
