@@ -306,5 +306,6 @@ A job takes 1,024 FFT input cycles, two reads a word, so the ring port
 carries one read every two cycles of a job and one write every four cycles
 at the case D rate. The back end of a job (SSS then DMRS) must end before the
 FFT of the next job, about 1,100 cycles. The record queue holds four records,
-so a flush of 16 queued candidates and a running job sends at most 4 + 17
-records, 42 beats, well inside the 128-cycle bound.
+so a flush sends at most 4 + 19 records (16 queued candidates, the one
+the sequencer holds, a job in the FFT and one in the back end), 46 beats,
+well inside the 128-cycle bound.

@@ -215,7 +215,9 @@ Candidates
 ~~~~~~~~~~
 
 A report creates a candidate with the fields below, in the cycle the
-candidate enters the candidate queue. The queue holds 16 candidates. When it
+candidate enters the candidate queue. When two or three sequences report at one
+lag, their candidates enter the queue in increasing order of N\ :sub:`ID`\
+:sup:`(2)`. The queue holds 16 candidates. When it
 is full the candidate is dropped: CNT_DROP counts it and IRQ bit DROP is set,
 and nothing else of it remains. Otherwise CNT_CAND counts it and it will end
 in exactly one record.
@@ -410,14 +412,18 @@ by up to 12 samples when a = 17 (the earliest tested lag has p = c + 5). Such
 a job reads those samples as they are in the ring, from the previous segment,
 and samples before index 0 read as zero.
 
-A flush (CMD bit FLUSH) marks the running job and every candidate in the
-candidate queue FLUSHED. The running job ends at its next step: the FFT stops
+A flush (CMD bit FLUSH) ends FLUSHED every candidate whose record has not
+entered the record queue by the cycle after the CMD write: those in the
+candidate queue, the one the sequencer holds, the running job, and a job that
+has ended but waits for room in the record queue. The running job ends at its next step: the FFT stops
 reading and the SSS and DMRS stop within a few cycles. Records already in the
 record queue, and candidates that arrive after the write, are not affected.
 With ``m_axis_tready`` held high, the last FLUSHED record of a flush leaves
 within 128 cycles of the CMD write, whatever else is queued. IRQ bit
 FLUSH_DONE is set when it has left, or within three cycles of the write when
-the flush found nothing to end.
+the flush found nothing to end. A second flush before the first has ended extends it to the
+candidates present at the second write, and FLUSH_DONE is set once, when the
+last FLUSHED record of both has left.
 
 Records
 -------
