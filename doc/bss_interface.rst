@@ -370,11 +370,16 @@ which is the order of the DMRS sequence r(m). For each i_bar = 0 to 7::
 
 The best i_bar has the largest P, the lowest i_bar of equal ones, and the
 second best is the largest P of the other seven, the lowest of equal ones.
-The DMRS passes when::
+The DMRS passes when both of these hold::
 
     2^16 · P(best) > T_dmrs · D
+    8 · P(second) < 7 · P(best)
 
-P/D is at most 1. For Lmax 8 and 64, i_bar is the three LSBs of the SSB
+P/D is at most 1. The second test refuses an i_bar that barely beats
+another: at low SNR a wrong hypothesis wins now and then, and without it up
+to 1.3 % of DETECTED records carried a wrong i_bar at −7 dB in the
+floating-point model, against none with it (1,000 SSBs per point from −9 to
+−3 dB, three seeds), for a loss of 0.5 % of detections at −4 dB. For Lmax 8 and 64, i_bar is the three LSBs of the SSB
 index. For Lmax 4, i_SSB = i_bar mod 4 and n\ :sub:`hf` = ⌊i_bar / 4⌋.
 
 Job endings
@@ -524,7 +529,7 @@ Offset   Name          Access  Contents
 =======  ============  ======  =================================================
 
 Reset values: CFG 0x0009_0872 (disabled, Lmax 8, all three sequences, W = 8,
-a = 9) in both copies, T_PSS 960, T_SSS 6554, T_DMRS 29491, generation 0,
+a = 9) in both copies, T_PSS 960, T_SSS 6554, T_DMRS 25500, generation 0,
 everything else 0. The block resets disabled, so it finds nothing until
 firmware commits a configuration with the enable bit set.
 

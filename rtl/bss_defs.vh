@@ -271,6 +271,6 @@
 `define BSS_RST_CFG          32'h0009_0872
 `define BSS_RST_T_PSS        16'd960
 `define BSS_RST_T_SSS        16'd6554
-`define BSS_RST_T_DMRS       16'd29491
+`define BSS_RST_T_DMRS       16'd25500
 
 `endif

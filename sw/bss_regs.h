@@ -49,7 +49,7 @@
 #define BSS_RST_CFG          0x00090872u
 #define BSS_RST_T_PSS        960u
 #define BSS_RST_T_SSS        6554u
-#define BSS_RST_T_DMRS       29491u
+#define BSS_RST_T_DMRS       25500u
 
 /* CMD bits */
 #define BSS_CMD_COMMIT       (1u << 0)
