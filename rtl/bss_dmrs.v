@@ -3,7 +3,7 @@
 // generators, one for each i_bar, give the chips of the same RE. Each lane
 // despreads, sums groups of four REs and adds the group powers. A scan over the
 // eight sums then picks the best and the second best, and the best goes through
-// the threshold test against the RE energy.
+// the threshold test against the RE energy and a margin over the second best.
 
 `include "bss_defs.vh"
 
@@ -424,6 +424,12 @@ module bss_dmrs (
     end
   end
 
+  // The best must also clear the second best by an eighth, 8 P(second) <
+  // 7 P(best), so that a near tie at low SNR ends NO_DMRS.
+  wire [P_W+2:0] best_seven = {best_reg, 3'b000} - {3'b000, best_reg};
+  wire [P_W+2:0] second_eight = {second_reg, 3'b000};
+  wire clear_margin = (second_eight < best_seven);
+
   // Result
   reg  [`BSS_DMRS_RES_W-1:0] result_reg;
   wire [ `BSS_CMETRIC_W-1:0] best_packed;
@@ -446,7 +452,7 @@ module bss_dmrs (
   always @(posedge clk) begin
     if (state_reg == ST_TEST) begin
       result_reg                   <= {`BSS_DMRS_RES_W{1'b0}};
-      result_reg[`BSS_DMRS_PASS]   <= (scaled_best > bound_reg);
+      result_reg[`BSS_DMRS_PASS]   <= (scaled_best > bound_reg) && clear_margin;
       result_reg[`BSS_DMRS_IBAR]   <= best_ibar_reg;
       result_reg[`BSS_DMRS_BEST]   <= best_packed;
       result_reg[`BSS_DMRS_SECOND] <= second_packed;

@@ -120,7 +120,8 @@ class DmrsModel;
     second = -1;
     for (int ibar = 0; ibar < 8; ibar++)
     if (ibar != best && (second < 0 || power[ibar] > power[second])) second = ibar;
-    pass = (power[best] << 16) > longint'(t_dmrs) * denominator;
+    pass = ((power[best] << 16) > longint'(t_dmrs) * denominator)
+        && (8 * power[second] < 7 * power[best]);
   endfunction
 
   function logic [`BSS_DMRS_RES_W-1:0] result();
