@@ -519,9 +519,35 @@ module bss_sss (
     end
   end
 
+  // 127 N + 1 in two steps, the low half first, so that no carry runs the
+  // whole width in one cycle. The test reads it hundreds of cycles later.
+  localparam NORM_LOW_W = NORM_W / 2;
+  localparam NORM_HIGH_W = NORM_W - NORM_LOW_W;
+  wire [NORM_LOW_W-1:0] norm_low_times_128 = {norm_full[NORM_LOW_W-8:0], 7'b0000000};
+  reg [NORM_W-1:NORM_LOW_W-7] norm_n_reg;
+  reg [NORM_LOW_W+1:0] norm_low_reg;
+  reg norm_step_reg;
+  wire [NORM_HIGH_W-1:0] norm_high_times_128 = norm_n_reg[NORM_W-8:NORM_LOW_W-7];
+  wire [NORM_HIGH_W-1:0] norm_carry = {{(NORM_HIGH_W - 2) {norm_low_reg[NORM_LOW_W+1]}},
+                                       norm_low_reg[NORM_LOW_W+1:NORM_LOW_W]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      norm_step_reg <= 1'b0;
+    end else begin
+      norm_step_reg <= norm_valid;
+    end
+  end
+
   always @(posedge clk) begin
     if (norm_valid) begin
-      norm_reg <= (norm_full << 7) - norm_full + 1'b1;
+      norm_n_reg   <= norm_full[NORM_W-1:NORM_LOW_W-7];
+      norm_low_reg <= {2'b00, norm_low_times_128}
+          - {2'b00, norm_full[NORM_LOW_W-1:0]} + 1'b1;
+    end
+    if (norm_step_reg) begin
+      norm_reg <= {norm_high_times_128 - norm_n_reg[NORM_W-1:NORM_LOW_W]
+                       + norm_carry, norm_low_reg[NORM_LOW_W-1:0]};
     end
     if (best_valid) begin
       metric_reg    <= best_metric;
