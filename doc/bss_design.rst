@@ -154,7 +154,7 @@ ev_cand         out   1          pulse: a candidate entered the queue
 ev_drop         out   1          pulse: a candidate was dropped
 ==============  ====  =========  =============================================
 
-When the active generation differs from the one of the lag being tested,
+When a lag's generation stamp differs from the previous lag's,
 ``bss_peak`` loads the active configuration and generation with that lag and
 keeps them for the following lags of the same stamp. The truncation mark of a
 queued candidate is set in the cycle of ``seg_change`` when seg_start − w ≤
