@@ -105,7 +105,10 @@ ev_segment      out   1      pulse when the first sample of a segment is
                              accepted (not for the first after reset)
 ==============  ====  =====  =================================================
 
-The ring takes a write when both samples of a word have left the FIFO. After reset the
+The ring takes a write when both samples of a word have left the FIFO, or
+the even sample alone when its partner has not come 8 cycles after it left
+the FIFO (the whole word is written, and the odd lane is written again with
+its sample later). After reset the
 words that hold samples −12 to −1 are written with zeros before any read is
 granted, so the window of the earliest candidate reads zeros there. Writes
 have priority over reads on the macro port. ``seg_change`` pulses no later
@@ -298,6 +301,103 @@ ev_*            in    \          counter events of the units above
 cand_level      in    5          for STATUS
 flushing, busy  in    1          for STATUS
 ==============  ====  =========  =============================================
+
+Unit descriptions
+-----------------
+
+Input and ring
+~~~~~~~~~~~~~~
+
+``bss_ingest`` stamps each accepted sample with its segment flag, tag and
+generation as it enters the 4-entry FIFO. The FIFO drains whenever it holds a
+sample, but never in two cycles in a row, which is the pace the correlator
+needs. The 48-bit sample time is split into a 4-bit low part stepped by the
+handshake and a high part that loads a successor computed a cycle ahead, so
+the increment never sits on the tvalid path. The half-band filter pre-adds
+the symmetric taps, multiplies by the constants and rounds in three stages.
+The first sample of a segment clears its delay line. Sample pairs go to the
+ring in the cycle after the odd sample leaves the FIFO, and ``ring_count``
+follows one cycle later. A sample reaches ``hb_valid`` 5 cycles after its
+acceptance (11 with the FIFO full), and the ring write 2 to 8 cycles after
+the acceptance of the odd sample of its pair.
+
+Correlator
+~~~~~~~~~~
+
+``bss_pss`` keeps the 255 filtered samples in a shift register and hides the
+positions older than the segment start with a 9-bit age counter instead of
+clearing them. Each of the six adder trees (three sequences, two halves)
+computes the fixed sum of qr·a + qi·b over its 64 taps. In the first cycle of
+a sample a and b are the real and imaginary parts, which gives the real part
+of the half correlation, and in the second cycle they are the imaginary and
+the inverted real parts, which gives the imaginary part. The taps never
+change between the cycles, so there is no multiplexer per term, only the swap
+of the inputs. A negative tap inverts its term instead of negating it, and a
+per-tree constant at the root adds back the missing ones. The trees are
+registered after four of their seven levels and at the root. The energy is a
+running sum of the newest square less the square that leaves the window.
+Outputs follow their sample by exactly 4 cycles. The unit holds about 6,300
+flops, 5,100 of them in the delay line, and 622 tree adders.
+
+Peak picker and CORDIC
+~~~~~~~~~~~~~~~~~~~~~~
+
+``bss_peak`` decides each lag's three searches two cycles after the lag.
+Reports go to one slot per sequence and from there, through an 8-entry wait
+buffer, to client A of the CORDIC, one a cycle. When the angle returns 10
+cycles later the candidate is built and enters the 16-entry queue or is
+dropped. A lag at cycle t gives its first candidate at t + 15 and the second
+and third of the same lag at t + 16 and t + 17. Segment changes mark the
+queued candidates, those waiting for the CORDIC and those in it.
+
+``bss_cordic`` normalizes its 40-bit inputs, folds the left half plane and
+runs the 14 micro-rotations two a stage, with a fixed latency of 10 cycles and
+one request a cycle.
+
+Job front end
+~~~~~~~~~~~~~
+
+``bss_fft`` computes the next ring word one cycle ahead, keeps four words in
+a buffer and unpacks one sample a cycle in the rotated window order with its
+offset from the window start. The NCO takes 5 cycles. The eight radix-2
+delay-feedback stages take two cycles each (butterfly, then the twiddle
+product and its sum). To keep the first stage's line at 128 × 32 bits, that
+stage stores the 16-bit inputs and then its rounded sums and sends the
+differences on at once, so each symbol's second half-block leaves first and
+the bin writer undoes the order. After the last symbol the unit feeds zeros
+until every bin is written, so no later job is needed. A job takes 1,308
+cycles from acceptance to ``done`` with every sample in the ring and a ring
+write every four cycles.
+
+Back end
+~~~~~~~~
+
+``bss_sss`` interleaves the reads of symbols 0 and 2, forms the five-tap
+estimate and Z, and writes Z into a 256 × 32 two-port macro. The correlation
+runs as 112 accumulators over three passes, one for each value of
+⌊N1/112⌋, and each pass drains two hypotheses a cycle into the running best.
+The three passes end 265, 394 and 521 cycles after the start, the test is
+decided at 584, and a passed test ends after the coherent pass at 723 cycles.
+``bss_dmrs`` runs eight unchanged PBCH Gold generators, one per i_bar, reads
+the 144 DMRS REs in sequence order, one a cycle, and ends 162 cycles after its
+start. A job's back end therefore takes at most 885 cycles, inside the FFT
+time of the next job.
+
+Sequencer and registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``bss_seq`` keeps one track per grid half, from a job's issue until its record
+enters the record queue, so at most two jobs are in flight and records stay
+in candidate order. A candidate that ends without a job waits in the hold
+register until every older record is built. A stopped FFT job gets its record
+at once and the FFT's later ``done`` is dropped, so the flush bound does not
+depend on the FFT drain. A candidate becomes a job 2 cycles after it is taken,
+an FFT ending reaches the SSS 2 cycles later, and the DMRS starts 1 cycle after
+the SSS ends. The worst flush (four records queued and 19 to end) sent its
+last FLUSHED record 45 cycles after the CMD write in the unit test.
+
+``bss_regs`` answers every access without wait states. A commit's active copy
+and generation are visible from the cycle after the write.
 
 Budgets
 -------

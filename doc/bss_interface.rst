@@ -161,10 +161,9 @@ Each sequence u has its own search, independent of the others. A search is
 either closed or open with a best lag b, its metric M\ :sub:`u`\ (b), and the
 lag values at b. Lag by lag, for each u:
 
-1. If the lag restarts the searches (it is the first tested lag of a new
-   segment, or the configuration that applies to it differs from the previous
-   lag's), every open search is discarded without a candidate and without
-   counting.
+1. If the lag restarts the searches (it is the first lag of a new segment,
+   or its generation differs from the previous lag's), every open search is
+   discarded without a candidate and without counting.
 2. If the search is closed and the lag passes, it opens with b = n.
 3. If the search is open and the lag passes with M\ :sub:`u`\ (n) > M\
    :sub:`u`\ (b) (strictly), b becomes n.
@@ -385,7 +384,8 @@ index. For Lmax 4, i_SSB = i_bar mod 4 and n\ :sub:`hf` = ⌊i_bar / 4⌋.
 Job endings
 ~~~~~~~~~~~
 
-A job ends with one of these, in this order of precedence:
+A job ends at the first of these events, and when two come in the same
+cycle the higher one in this table wins:
 
 =========  ===========  ==========================================================
 Code       Status       Condition
@@ -399,7 +399,10 @@ Code       Status       Condition
 =========  ===========  ==========================================================
 
 A job waits for samples that have not arrived. It reads sample s only when
-the ring already holds s. A read of sample s, at a time when the sample count
+the ring already holds s. The ring takes samples in pairs, and an even sample
+whose partner has not arrived 8 cycles after it left the input FIFO is
+written on its own, so a job whose last sample is the last one sent still
+ends. A read of sample s, at a time when the sample count
 (the sample time) is T, can have been overwritten when T − s ≥ 4080, and the
 job then ends OVERRUN at once without reading further. With the ring of 4,096
 samples this leaves a margin for the samples in flight. The load target keeps
@@ -476,9 +479,10 @@ Bits       Field            Contents
 
 Fields a status leaves undecided are zero. Every record carries status,
 generation, tag, lmax, n_id2, number, timing, coarse, pss_metric and
-pss_energy. NO_SSS adds sss_metric, sss_norm and sss_power. NO_DMRS adds
-n_id1, n_id, fine, sss_coherent, dmrs_best and dmrs_second. DETECTED adds
-i_bar, i_ssb and, for Lmax 4, n_hf. OVERRUN, TRUNCATED and FLUSHED carry the
+pss_energy. NO_SSS adds sss_metric, sss_norm and sss_power. NO_DMRS carries
+all of those and adds n_id1, n_id, fine, sss_coherent, dmrs_best and
+dmrs_second. DETECTED carries all of NO_DMRS's fields and adds i_bar, i_ssb
+and, for Lmax 4, n_hf. OVERRUN, TRUNCATED and FLUSHED carry the
 candidate fields only. Bits not listed are zero.
 
 Registers
@@ -502,7 +506,9 @@ Offset   Name          Access  Contents
 0x010    CMD           WO      0 COMMIT, 1 FLUSH, 2 CLEAR (every counter)
 0x014    STATUS        RO      3:0 generation, 4 last commit refused, 6:5 reason
                                of the last refusal, 8 flush in progress, 9 a job
-                               is running, 20:16 candidates queued
+                               is running, 20:16 candidates in the
+                               candidate queue (not counting the one the
+                               sequencer holds or runs)
 0x018    TIME_LO       RO      sample time 31:0, latches TIME_HI
 0x01C    TIME_HI       RO      15:0 sample time 47:32 as latched
 0x020    CFG           RW      0 enable, 2:1 Lmax (0: 4, 1: 8, 2: 64), 6:4 N\
