@@ -97,7 +97,34 @@ BPD_TOP_TESTS := \
 # top-level tests (dv/bss_tb/, top tb_bss_top), name then plusargs
 BSS_UNIT_TESTS := bss_ingest bss_pss bss_peak bss_regs bss_fft bss_sss bss_dmrs bss_seq
 BSS_TOP_TESTS := \
-  smoke:+test=smoke
+  model:+test=model \
+  smoke:+test=smoke \
+  regs:+test=regs \
+  cases_advance0:+test=cases+cases=dv/tests/cases/bss_advance0.txt \
+  cases_advance17:+test=cases+cases=dv/tests/cases/bss_advance17.txt \
+  cases_channel:+test=cases+cases=dv/tests/cases/bss_channel.txt \
+  cases_fullscale:+test=cases+cases=dv/tests/cases/bss_fullscale.txt \
+  cases_ids:+test=cases+cases=dv/tests/cases/bss_ids.txt \
+  cases_lmax4:+test=cases+cases=dv/tests/cases/bss_lmax4.txt \
+  cases_lmax64:+test=cases+cases=dv/tests/cases/bss_lmax64.txt \
+  cases_lsb:+test=cases+cases=dv/tests/cases/bss_lsb.txt \
+  cases_segment:+test=cases+cases=dv/tests/cases/bss_segment.txt \
+  cases_single:+test=cases+cases=dv/tests/cases/bss_single.txt \
+  cases_window:+test=cases+cases=dv/tests/cases/bss_window.txt \
+  cases_zero:+test=cases+cases=dv/tests/cases/bss_zero.txt \
+  directed:+test=directed \
+  random:+test=random \
+  throughput:+test=throughput \
+  latency:+test=latency \
+  tail:+test=tail \
+  commit:+test=commit \
+  recommit:+test=recommit \
+  flush:+test=flush \
+  commands:+test=commands \
+  rate:+test=rate \
+  drop:+test=drop \
+  load_b:+test=load_b \
+  load_d:+test=load_d+full=1
 
 # Units whose mutants run in CI
 MUTANT_UNITS := scd list ingest rrc mask post seq regs
@@ -257,7 +284,7 @@ test-py:
 # Deliberate one-line RTL faults of dv/mutants/table.tsv, each against its unit test
 mutants:
 	@mkdir -p $(RESULTS)
-	-@python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) \
+	-@$(CI_CACHE) python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )) \
 	  --units $(MUTANT_UNITS) $(BPD_MUTANT_UNITS) $(BSS_MUTANT_UNITS)
 	@if [ -s $(BUILD)/mutants/results.txt ]; then cp $(BUILD)/mutants/results.txt $(RESULTS)/mutants.result; \
 	else echo "FAIL mutants no results" > $(RESULTS)/mutants.result; fi
@@ -283,11 +310,15 @@ CI_CHECKS := ci-coverage ci-mutants ci-formal ci-lint ci-elab ci-py ci-sim \
   ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-sim ci-bss-lint ci-bss-elab ci-bss-test
 .PHONY: $(CI_CHECKS)
 
+# Every Verilator build of CI goes through the compiler cache. The cache is
+# kept in the build folder, so a fresh clone starts with an empty one.
+CI_CACHE = OBJCACHE=ccache CCACHE_DIR=$(abspath $(BUILD))/ccache
+
 ci:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
 	@date +%s > $(RESULTS)/ci.start
-	-@$(MAKE) --no-print-directory -k -j $(words $(CI_CHECKS)) $(CI_CHECKS)
+	-@$(CI_CACHE) $(MAKE) --no-print-directory -k -j $(words $(CI_CHECKS)) $(CI_CHECKS)
 	@echo "ci: $$(( $$(date +%s) - $$(cat $(RESULTS)/ci.start) )) s on $(JOBS) cores"
 	@$(MAKE) --no-print-directory summary
 
