@@ -3,8 +3,9 @@
 // Samples are stamped with their segment flag and generation as they enter a
 // 4-entry FIFO, which drains at most every other cycle. Each drained sample
 // steps the filter delay line, whose pipeline ends in hb_*, and is paired with
-// its neighbour into one ring word. Ring writes take the macro port ahead of
-// the reads of bss_fft.
+// its neighbour into one ring word, and an even sample left without a partner
+// for 8 cycles is written alone so that the tail of a stream reaches the ring.
+// Ring writes take the macro port ahead of the reads of bss_fft.
 
 `include "bss_defs.vh"
 
@@ -91,6 +92,10 @@ module bss_ingest (
   localparam integer PRE_WORDS = (PRE_SAMPLES + 1) / 2;
   localparam [CLEAR_W-1:0] CLEAR_WORDS = PRE_WORDS[CLEAR_W-1:0];
 
+  // Cycles an even sample waits for its partner before it is written alone
+  localparam WAIT_W = 4;
+  localparam [WAIT_W-1:0] LONE_WAIT = 8;
+
   // Input FIFO
   reg  [ ENTRY_W-1:0] fifo_reg                                        [0:DEPTH-1];
   reg  [   PTR_W-1:0] wr_ptr_reg;
@@ -112,6 +117,8 @@ module bss_ingest (
   reg  [SAMPLE_W-1:0] even_reg;
   reg  [SAMPLE_W-1:0] odd_reg;
   reg                 write_reg;
+  reg  [  WAIT_W-1:0] wait_reg;
+  reg                 lone_reg;
   reg  [ WORDS_W-1:0] ring_words_reg;
   reg  [ CLEAR_W-1:0] clear_left_reg;
   reg  [         1:0] rd_pipe_reg;
@@ -324,10 +331,21 @@ module bss_ingest (
   // The write of a pair goes out in the cycle after its odd sample leaves the
   // FIFO. The next even sample leaves a cycle later at the earliest, so the
   // pair registers are free again.
+  // A lone write stores the whole word with a stale odd lane. The sample that
+  // lane held is already past the overrun limit and its new sample is not yet
+  // counted, so no job can read it before the pair write fixes it. A partner
+  // that leaves the FIFO in the cycle the lone write is due cancels it, so the
+  // port never takes two sample writes in a row.
+  wire clearing = (clear_left_reg != {CLEAR_W{1'b0}});
+  wire lone_due = held_reg & ~lone_reg & (wait_reg == LONE_WAIT);
+  wire lone_write = lone_due & ~pop & ~write_reg & ~clearing;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg       <= 1'b0;
       write_reg      <= 1'b0;
+      wait_reg       <= {WAIT_W{1'b0}};
+      lone_reg       <= 1'b0;
       ring_words_reg <= {WORDS_W{1'b0}};
       clear_left_reg <= CLEAR_WORDS;
     end else begin
@@ -335,9 +353,24 @@ module bss_ingest (
         held_reg <= ~held_reg;
       end
       write_reg <= pop & held_reg;
+
+      // Wait for the partner
+      if (pop && !held_reg) begin
+        wait_reg <= {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      end else if (held_reg && wait_reg != LONE_WAIT) begin
+        wait_reg <= wait_reg + 1'b1;
+      end
+
+      // Count the lone sample until its pair is written
+      if (write_reg) begin
+        lone_reg <= 1'b0;
+      end else if (lone_write) begin
+        lone_reg <= 1'b1;
+      end
+
       if (write_reg) begin
         ring_words_reg <= ring_words_reg + 1'b1;
-      end else if (clear_left_reg != {CLEAR_W{1'b0}}) begin
+      end else if (clearing) begin
         clear_left_reg <= clear_left_reg - 1'b1;
       end
     end
@@ -352,13 +385,13 @@ module bss_ingest (
     end
   end
 
-  // Macro port: pair writes, then the clear, then reads
-  wire              clearing = (clear_left_reg != {CLEAR_W{1'b0}});
-  wire              port_write = write_reg | clearing;
+  // Macro port: pair writes, the clear, lone writes, then reads
+  wire              word_write = write_reg | lone_write;
+  wire              port_write = word_write | clearing;
   wire [ADDR_W-1:0] clear_addr = {ADDR_W{1'b0}} - {{(ADDR_W - CLEAR_W) {1'b0}}, clear_left_reg};
-  wire [ADDR_W-1:0] write_addr = write_reg ? ring_words_reg[ADDR_W-1:0] : clear_addr;
+  wire [ADDR_W-1:0] write_addr = word_write ? ring_words_reg[ADDR_W-1:0] : clear_addr;
   wire [ADDR_W-1:0] port_addr = port_write ? write_addr : ring_rd_addr;
-  wire [DATA_W-1:0] port_data = {odd_reg, even_reg} & {DATA_W{write_reg}};
+  wire [DATA_W-1:0] port_data = {odd_reg, even_reg} & {DATA_W{word_write}};
 
   assign ring_rd_gnt = rst_n & ring_rd_req & ~port_write;
 
@@ -381,7 +414,7 @@ module bss_ingest (
   end
 
   assign ring_rd_valid = rd_pipe_reg[1];
-  assign ring_count    = {ring_words_reg, 1'b0};
+  assign ring_count    = {ring_words_reg, lone_reg};
   assign sample_count  = sample_time_now[IDX_W-1:0];
   assign seg_change    = seg_change_reg;
   assign seg_start     = seg_start_reg;

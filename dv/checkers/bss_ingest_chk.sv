@@ -21,6 +21,12 @@ module bss_ingest_chk (
     input logic [           2:0] count_reg,
     input logic                  pop,
     input logic                  port_write,
+    input logic                  write_reg,
+    input logic                  lone_write,
+    input logic                  word_write,
+    input logic                  lone_reg,
+    input logic                  held_reg,
+    input logic                  clearing,
     input logic [           3:0] time_low_reg,
     input logic [          43:0] time_high_reg,
     input logic [          43:0] time_high_next_reg
@@ -47,7 +53,7 @@ module bss_ingest_chk (
   localparam logic [2:0] DEPTH = `BSS_IN_FIFO_DEPTH;
 
   // Samples taken but not yet in the ring: the FIFO, a held even sample and
-  // a pair waiting for its write
+  // a pair waiting for its write. A lone write only shortens this.
   localparam int IN_FLIGHT_MAX = `BSS_IN_FIFO_DEPTH + 2;
 
   wire push = s_axis_tvalid && s_axis_tready;
@@ -119,18 +125,41 @@ module bss_ingest_chk (
   assert property (@(posedge clk) disable iff (!armed) ring_rd_valid |-> $past(ring_rd_gnt, 2))
   else report_failure("read data without a grant two cycles before");
 
-  // Ring count
-  a_count_even :
-  assert property (@(posedge clk) disable iff (!armed) ring_count[0] == 1'b0)
-  else report_failure("ring_count odd");
+  // Ring writes
+  a_lone_port :
+  assert property (@(posedge clk) disable iff (!armed) lone_write |-> !write_reg && !clearing)
+  else report_failure("lone write on a busy port");
 
+  a_lone_held :
+  assert property (@(posedge clk) disable iff (!armed) lone_write |-> held_reg && !lone_reg)
+  else report_failure("lone write without a held even sample");
+
+  a_write_gap :
+  assert property (@(posedge clk) disable iff (!armed) word_write |=> !word_write)
+  else report_failure("two sample writes in a row");
+
+  a_lone_flag :
+  assert property (@(posedge clk) disable iff (!armed) lone_reg |-> held_reg || write_reg)
+  else report_failure("lone sample counted with no word behind it");
+
+  // Ring count
   a_count_step :
   assert property (@(posedge clk) disable iff (!armed) $past(
       rst_n
   ) |-> (ring_count - $past(
       ring_count
-  )) inside {0, 2})
+  )) inside {0, 1, 2})
   else report_failure("ring_count not monotonic");
+
+  a_count_pair :
+  assert property (@(posedge clk) disable iff (!armed) $past(
+      rst_n
+  ) && $past(
+      ring_count[0]
+  ) |-> (ring_count - $past(
+      ring_count
+  )) inside {0, 1})
+  else report_failure("ring_count stepped by two from a lone sample");
 
   a_count_behind :
   assert property (@(posedge clk) disable iff (!armed) (sample_count - ring_count) <= IN_FLIGHT_MAX)
@@ -168,6 +197,12 @@ bind bss_ingest bss_ingest_chk u_chk (
     .count_reg         (count_reg),
     .pop               (pop),
     .port_write        (port_write),
+    .write_reg         (write_reg),
+    .lone_write        (lone_write),
+    .word_write        (word_write),
+    .lone_reg          (lone_reg),
+    .held_reg          (held_reg),
+    .clearing          (clearing),
     .time_low_reg      (time_low_reg),
     .time_high_reg     (time_high_reg),
     .time_high_next_reg(time_high_next_reg)

@@ -59,6 +59,7 @@ class IngestModel;
   logic [ 3:0] last_tuser;
   int          fifo_count;
   bit          popped_last;
+  int          popped_at     [$];
 
   function void reset(logic [47:0] new_base);
     base = new_base;
@@ -69,6 +70,7 @@ class IngestModel;
     last_tuser = '0;
     fifo_count = 0;
     popped_last = 0;
+    popped_at.delete();
   endfunction
 
   function int count();
@@ -122,10 +124,19 @@ class IngestModel;
     return fifo_count < `BSS_IN_FIFO_DEPTH;
   endfunction
 
-  function void step_fifo(bit accept);
+  function void step_fifo(bit accept, int now);
     bit pop = (fifo_count > 0) && !popped_last;
     fifo_count += int'(accept) - int'(pop);
     popped_last = pop;
+    if (pop) popped_at.push_back(now);
+  endfunction
+
+  function int popped();
+    return popped_at.size();
+  endfunction
+
+  function int popped_cycle(int n);
+    return popped_at[n];
   endfunction
 
   function HbSample accept(logic [31:0] data, logic [3:0] tuser, logic [3:0] gen, int now,
@@ -147,11 +158,20 @@ class IngestModel;
   endfunction
 
   // Word addr with ring_count at r_rel samples past the base. Known words are
-  // those written since reset and the cleared words below sample 0.
-  function bit ring_word(int addr, longint r_rel, bit clear_done, output logic [63:0] data);
+  // those written since reset and the cleared words below sample 0. With an
+  // odd count the newest word holds a lone even sample, and only its lane 0
+  // is known.
+  function bit ring_word(int addr, longint r_rel, bit clear_done, output logic [63:0] data,
+                         output bit lone);
     longint pairs = r_rel / 2;
     longint base_pair = longint'(base[11:1]);
     data = 'x;
+    lone = 0;
+    if (r_rel % 2 == 1 && longint'(addr) == (base_pair + pairs) % 2048) begin
+      data[31:0] = samples[2*pairs];
+      lone = 1;
+      return 1;
+    end
     if (pairs > 0) begin
       longint top = pairs - 1;
       longint top_word = (base_pair + top) % 2048;
@@ -174,6 +194,7 @@ class RingRead;
   int          due;
   int          addr;
   bit          known;
+  bit          lone;
   logic [63:0] data;
 endclass
 
@@ -182,6 +203,9 @@ module tb_bss_ingest;
   localparam int TIMEOUT_CYCLES = 3_000_000;
   localparam int CLEAR_SETTLE = 16;
   localparam int RING_LATENCY_LIMIT = 24;
+  // Cycles from the pop of an even sample to ring_count covering it when its
+  // partner stays away: 8 cycles of waiting and the write
+  localparam int LONE_LATENCY = 9;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -281,6 +305,10 @@ module tb_bss_ingest;
   int                reads_refused = 0;
   int                refused_run = 0;
   int                pair_writes = 0;
+  int                lone_writes = 0;
+  int                lone_latency_min = 1 << 30;
+  int                lone_latency_max = 0;
+  int                lone_reads = 0;
   int                race_newest = 0;
   int                race_oldest = 0;
   int                saturated = 0;
@@ -306,6 +334,7 @@ module tb_bss_ingest;
       2: return rng.chance(70) ? 1 : rng.range(2, 12);
       3: return 16;
       4: return rng.range(2, 16);
+      5: return rng.chance(80) ? 2 : rng.range(3, 14);
       default: return 1;
     endcase
   endfunction
@@ -383,31 +412,33 @@ module tb_bss_ingest;
   int burst_left = 0;
   longint walk_pair = -1;
 
+  // Words counts a word holding a lone sample, so the newest word read can
+  // be that one.
   function automatic bit pick_read(output int addr);
     longint r_rel = rel(ring_count);
-    longint pairs = r_rel / 2;
-    longint low = (pairs > 2048) ? pairs - 2048 : 0;
+    longint words = (r_rel + 1) / 2;
+    longint low = (words > 2048) ? words - 2048 : 0;
     bit clear_done = since_reset >= CLEAR_SETTLE;
     longint j;
     longint base_pair = longint'(model.base[11:1]);
     int kind = rng.range(0, 99);
-    if (pairs == 0 || kind < 8) begin
+    if (words == 0 || (kind < 8 && read_mode != 4)) begin
       if (!clear_done) return 0;
       addr = 2048 - rng.range(1, 6);
       return 1;
     end
     if (read_mode == 3) begin
-      if (walk_pair < low || walk_pair >= pairs || rng.chance(1)) begin
-        walk_pair = pairs - 1 - longint'(rng.range(0, int'(pairs - 1 - low)));
+      if (walk_pair < low || walk_pair >= words || rng.chance(1)) begin
+        walk_pair = words - 1 - longint'(rng.range(0, int'(words - 1 - low)));
       end
       j = walk_pair;
       walk_pair++;
-    end else if (kind < 30) begin
-      j = pairs - 1;
+    end else if (kind < 30 || read_mode == 4) begin
+      j = words - 1;
     end else if (kind < 50) begin
       j = low;
     end else begin
-      j = low + longint'(rng.range(0, int'(pairs - 1 - low)));
+      j = low + longint'(rng.range(0, int'(words - 1 - low)));
     end
     addr = int'((base_pair + j) % 2048);
     return 1;
@@ -430,6 +461,7 @@ module tb_bss_ingest;
       case (read_mode)
         0: if (!rng.chance(30)) continue;
         1: ;
+        4: ;
         2: begin
           if (burst_left == 0) begin
             burst_left = rng.chance(50) ? rng.range(1, 30) : -rng.range(1, 60);
@@ -477,6 +509,27 @@ module tb_bss_ingest;
     end
   end
 
+  // Right after reset the clear of the words below sample 0 can hold a lone
+  // write back.
+  function automatic int lone_limit(int n);
+    int popped_since = model.popped_cycle(n) - (now - since_reset);
+    return (popped_since < CLEAR_SETTLE) ? LONE_LATENCY + CLEAR_SETTLE : LONE_LATENCY;
+  endfunction
+
+  // ring_count has just become odd to cover even sample n
+  function automatic void check_lone(int n);
+    int latency;
+    if (n >= model.popped()) return;
+    latency = now - model.popped_cycle(n);
+    lone_writes++;
+    if (latency < lone_latency_min) lone_latency_min = latency;
+    if (latency > lone_latency_max) lone_latency_max = latency;
+    if (latency < LONE_LATENCY)
+      fail($sformatf("even sample %0d written alone %0d cycles after it left the FIFO", n, latency));
+    if (latency > lone_limit(n))
+      fail($sformatf("even sample %0d counted %0d cycles after it left the FIFO", n, latency));
+  endfunction
+
   task automatic check_cycle();
     bit exp_tready = model.tready();
     bit accept = s_axis_tvalid && exp_tready;
@@ -500,21 +553,35 @@ module tb_bss_ingest;
       fail($sformatf("sample_time %h, expected %h", sample_time, model.time_now()));
     if (sample_count !== time_low) fail("sample_count differs from the sample time");
 
-    // Ring count: even, monotonic, never ahead of the samples taken
-    if (ring_count[0] !== 1'b0) fail("ring_count odd");
+    // Ring count: monotonic, never ahead of the samples taken, odd only for a
+    // lone even sample, which its odd partner then completes
     if (r_rel < r_last || r_rel > r_last + 2) fail("ring_count not monotonic");
+    if (r_last % 2 == 1 && r_rel > r_last + 1) fail("ring_count passed a lone sample by two");
     if (r_rel > longint'(model.count())) fail("ring_count ahead of the samples taken");
-    for (int pair = int'(r_last); pair < int'(r_rel); pair += 2) begin
-      int latency = now - model.accepted_cycle(pair + 1);
-      pair_writes++;
-      if (latency < ring_latency_min) ring_latency_min = latency;
-      if (latency > ring_latency_max) ring_latency_max = latency;
+    if (r_rel % 2 == 1 && r_rel > longint'(model.popped()))
+      fail("ring_count odd before its even sample left the FIFO");
+    for (longint s = r_last; s < r_rel; s++) begin
+      if (s % 2 == 1) begin
+        int latency = now - model.accepted_cycle(int'(s));
+        pair_writes++;
+        if (latency < ring_latency_min) ring_latency_min = latency;
+        if (latency > ring_latency_max) ring_latency_max = latency;
+      end else if (s + 1 == r_rel) begin
+        check_lone(int'(s));
+      end
     end
     if (model.count() >= 2) begin
       int newest = (model.count() / 2) * 2 - 1;
       int waited = now - model.accepted_cycle(newest);
       if (r_rel <= longint'(newest) && waited > RING_LATENCY_LIMIT)
         fail($sformatf("sample %0d not in the ring %0d cycles after it was taken", newest, waited));
+    end
+    if (model.popped() % 2 == 1) begin
+      int newest = model.popped() - 1;
+      int waited = now - model.popped_cycle(newest);
+      if (r_rel <= longint'(newest) && waited >= lone_limit(newest))
+        fail($sformatf("even sample %0d not in the ring %0d cycles after it left the FIFO",
+                       newest, waited));
     end
     last_ring_count = ring_count;
 
@@ -576,7 +643,12 @@ module tb_bss_ingest;
     if (reads.size() != 0 && reads[0].due == now) begin
       RingRead rd = reads.pop_front();
       if (ring_rd_valid !== 1'b1) fail("no ring_rd_valid two cycles after the grant");
-      else if (rd.known && ring_rd_data !== rd.data)
+      else if (rd.known && rd.lone) begin
+        lone_reads++;
+        if (ring_rd_data[31:0] !== rd.data[31:0])
+          fail($sformatf("ring word %0d lane 0: %h, expected the lone sample %h", rd.addr,
+                         ring_rd_data[31:0], rd.data[31:0]));
+      end else if (rd.known && ring_rd_data !== rd.data)
         fail($sformatf("ring word %0d: %h, expected %h", rd.addr, ring_rd_data, rd.data));
     end else if (ring_rd_valid !== 1'b0) begin
       fail("ring_rd_valid without a grant");
@@ -587,7 +659,7 @@ module tb_bss_ingest;
       if (!ring_rd_req) fail("ring_rd_gnt without a request");
       rd.due   = now + 2;
       rd.addr  = int'(ring_rd_addr);
-      rd.known = model.ring_word(rd.addr, r_rel, since_reset >= CLEAR_SETTLE, rd.data);
+      rd.known = model.ring_word(rd.addr, r_rel, since_reset >= CLEAR_SETTLE, rd.data, rd.lone);
       if (!rd.known) fail($sformatf("read of word %0d, which the model does not know", rd.addr));
       if (r_rel >= 2 && rd.addr == int'((longint'(model.base[11:1]) + r_rel / 2 - 1) % 2048)
           && r_rel != r_last)
@@ -603,7 +675,7 @@ module tb_bss_ingest;
       if (refused_run > 1 && since_reset > CLEAR_SETTLE) fail("ring read refused twice in a row");
     end
 
-    model.step_fifo(accept);
+    model.step_fifo(accept, now);
   endtask
 
   // Phases
@@ -614,13 +686,37 @@ module tb_bss_ingest;
   endtask
 
   task automatic drain();
-    int pairs_taken;
     source_on = 1'b0;
     repeat (40) @(negedge clk);
     if (hb_expected.size() != 0) fail("filtered samples missing at the end of a phase");
-    pairs_taken = model.count() / 2;
-    if (rel(ring_count) != 2 * longint'(pairs_taken)) fail("ring_count short of the samples taken");
+    if (rel(ring_count) != longint'(model.count())) fail("ring_count short of the samples taken");
     if (seg_expected.size() != 0) fail("seg_change missing at the end of a phase");
+  endtask
+
+  // Stop the source once the samples taken end on an even one, so that it
+  // has no partner, then hold the pause with the reader on the newest word.
+  task automatic pause_after_even(int cycles);
+    int lone_before = lone_reads;
+    int read_before = read_mode;
+    source_on = 1'b0;
+    forever begin
+      repeat (4) @(negedge clk);
+      if (!s_axis_tvalid && model.count() % 2 == 1) break;
+      source_on = 1'b1;
+      begin
+        int target = sent + 1;
+        while (sent < target) @(negedge clk);
+      end
+      source_on = 1'b0;
+    end
+    read_mode = 4;
+    repeat (cycles) @(negedge clk);
+    if (rel(ring_count) != longint'(model.count()))
+      fail($sformatf("ring_count %0d after a pause, %0d samples taken", rel(ring_count),
+                     model.count()));
+    repeat (8) @(negedge clk);
+    if (lone_reads == lone_before) fail("no read of a lone sample during a pause");
+    read_mode = read_before;
   endtask
 
   task automatic apply_reset(int cycles);
@@ -682,6 +778,7 @@ module tb_bss_ingest;
     drain();
     if (stalled_cycles != 0) fail("stalls at one sample every two cycles");
     if (first_cycle_samples == 0) fail("no sample in the first cycle after reset");
+    if (lone_writes > 1) fail("lone writes at one sample every two cycles");
     report("nominal rate");
 
     // Random rates with bursts, random reads
@@ -727,6 +824,18 @@ module tb_bss_ingest;
     drain();
     report("slow");
 
+    // Pauses after an even sample, longer and shorter than the wait
+    for (int round = 0; round < 60; round++) begin
+      settings(rng.range(0, 2), 0, 1, 0, 1, rng.range(0, 3));
+      stream(rng.range(1, 300));
+      pause_after_even(rng.range(LONE_LATENCY + 12, 60));
+    end
+    settings(5, 0, 1, 0, 1, 4);
+    stream(3000);
+    drain();
+    if (lone_writes == 0) fail("no lone writes");
+    report("pauses");
+
     // Across 2^32 samples, with the ring wrapping twice
     settings(1, 0, 1, 30, 2, 1);
     source_on = 1'b0;
@@ -756,9 +865,13 @@ module tb_bss_ingest;
     $display("latency acceptance to hb_valid: %0d to %0d cycles", hb_latency_min, hb_latency_max);
     $display("latency acceptance of the odd sample to ring_count: %0d to %0d cycles",
              ring_latency_min, ring_latency_max);
+    $display("lone writes %0d, reads of a lone word %0d", lone_writes, lone_reads);
+    $display("latency FIFO pop of a lone even sample to ring_count: %0d to %0d cycles",
+             lone_latency_min, lone_latency_max);
     if (stalled_cycles != rate_err_pulses) fail("stalled cycles and ev_rate_err pulses differ");
     if (stalled_cycles == 0) fail("no stalls seen");
     if (race_newest == 0 || race_oldest == 0) fail("reads never raced the writes");
+    if (lone_writes == 0 || lone_reads == 0) fail("lone writes never seen or read");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
