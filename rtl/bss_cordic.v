@@ -27,7 +27,7 @@ module bss_cordic (
   localparam STEPS = `BSS_CORDIC_STEPS;
   localparam NORM_W = 14;
   localparam ROT_W = 18;
-  localparam SHIFT_W = 6;
+  localparam SHIFT_W = 5;
   localparam ROT_STAGES = STEPS / 2;
   // Request to done, read by the bound checker and the testbenches
   /* verilator lint_off UNUSEDPARAM */
@@ -97,7 +97,7 @@ module bss_cordic (
     shift = {SHIFT_W{1'b0}};
     for (bit_index = NORM_W - 1; bit_index < IN_W - 1; bit_index = bit_index + 1) begin
       if (magnitude[bit_index]) begin
-        shift = bit_index[SHIFT_W-1:0] - (NORM_W[SHIFT_W-1:0] - 6'd2);
+        shift = bit_index[SHIFT_W-1:0] - (NORM_W[SHIFT_W-1:0] - 5'd2);
       end
     end
   end
@@ -138,7 +138,9 @@ module bss_cordic (
   reg [ROT_STAGES:0] rot_zero_reg;
   reg signed [ROT_W-1:0] rot_x_reg[0:ROT_STAGES];
   reg signed [ROT_W-1:0] rot_y_reg[0:ROT_STAGES];
-  reg [ANGLE_W-1:0] rot_z_reg[0:ROT_STAGES];
+  reg rot_left_reg;
+  reg [ANGLE_W-1:0] rot_z_reg[1:ROT_STAGES];
+  reg [ANGLE_W-1:0] stage_z[0:ROT_STAGES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,7 +152,15 @@ module bss_cordic (
     rot_zero_reg[0] <= norm_zero_reg;
     rot_x_reg[0] <= left_half ? -x_norm : x_norm;
     rot_y_reg[0] <= left_half ? -y_norm : y_norm;
-    rot_z_reg[0] <= left_half ? ANGLE_PI : {ANGLE_W{1'b0}};
+    rot_left_reg <= left_half;
+  end
+
+  // The angle enters as 0 or pi, so only its top bit is registered.
+  always @(*) begin
+    stage_z[0] = rot_left_reg ? ANGLE_PI : {ANGLE_W{1'b0}};
+    for (rotate_stage = 1; rotate_stage < ROT_STAGES; rotate_stage = rotate_stage + 1) begin
+      stage_z[rotate_stage] = rot_z_reg[rotate_stage];
+    end
   end
 
   // Two micro-rotations per stage
@@ -166,11 +176,11 @@ module bss_cordic (
       if (!rot_y_reg[rotate_stage][ROT_W-1]) begin
         mid_x[rotate_stage] = rot_x_reg[rotate_stage] + (rot_y_reg[rotate_stage] >>> (2 * rotate_stage));
         mid_y[rotate_stage] = rot_y_reg[rotate_stage] - (rot_x_reg[rotate_stage] >>> (2 * rotate_stage));
-        mid_z[rotate_stage] = rot_z_reg[rotate_stage] + atan_step(2 * rotate_stage);
+        mid_z[rotate_stage] = stage_z[rotate_stage] + atan_step(2 * rotate_stage);
       end else begin
         mid_x[rotate_stage] = rot_x_reg[rotate_stage] - (rot_y_reg[rotate_stage] >>> (2 * rotate_stage));
         mid_y[rotate_stage] = rot_y_reg[rotate_stage] + (rot_x_reg[rotate_stage] >>> (2 * rotate_stage));
-        mid_z[rotate_stage] = rot_z_reg[rotate_stage] - atan_step(2 * rotate_stage);
+        mid_z[rotate_stage] = stage_z[rotate_stage] - atan_step(2 * rotate_stage);
       end
       if (!mid_y[rotate_stage][ROT_W-1]) begin
         next_x[rotate_stage] = mid_x[rotate_stage] + (mid_y[rotate_stage] >>> (2 * rotate_stage + 1));

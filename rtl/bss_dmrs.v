@@ -36,9 +36,13 @@ module bss_dmrs (
   localparam YSQ_W = 2 * Y_W;
   localparam E_W = 40;
   localparam D_W = E_W + 3;
-  localparam D_SPLIT = 22;
   localparam T_W = `BSS_THRESH_W;
-  localparam THR_W = 64;
+  localparam P_LOW_W = P_W / 2;
+  localparam P_HIGH_W = P_W - P_LOW_W;
+  localparam GSQ_HIGH_W = GSQ_W - P_LOW_W;
+  localparam E_LOW_W = E_W / 2;
+  localparam E_HIGH_W = E_W - E_LOW_W;
+  localparam YSQ_HIGH_W = YSQ_W - E_LOW_W;
   localparam CINIT_W = 31;
   localparam NID_W = `BSS_NID_W;
   localparam ADDR_W = `BSS_GRID_ADDR_W;
@@ -58,6 +62,7 @@ module bss_dmrs (
   localparam [2:0] ST_DRAIN = 3'd2;
   localparam [2:0] ST_SCAN = 3'd3;
   localparam [2:0] ST_TEST = 3'd4;
+  localparam [2:0] ST_RESULT = 3'd5;
 
   integer i;
 
@@ -122,6 +127,9 @@ module bss_dmrs (
             end
           end
           ST_TEST: begin
+            state_reg <= ST_RESULT;
+          end
+          ST_RESULT: begin
             state_reg <= ST_IDLE;
             done_reg  <= 1'b1;
           end
@@ -287,29 +295,42 @@ module bss_dmrs (
       g_square_im[i] = g_im_reg[i] * g_im_reg[i];
     end
   end
+  // The low half of each P takes the low parts of both squares, and the high
+  // half takes their high parts and the low half's carry one cycle later.
   reg sq_valid_reg;
   reg sq_last_reg;
   reg [GSQ_W-1:0] sq_re_reg[0:LANES-1];
   reg [GSQ_W-1:0] sq_im_reg[0:LANES-1];
-  reg pair_valid_reg;
-  reg pair_last_reg;
-  reg [GSQ_W:0] pair_reg[0:LANES-1];
-  reg [P_W-1:0] p_reg[0:LANES-1];
+  reg low_valid_reg;
+  reg low_last_reg;
+  reg [P_LOW_W-1:0] p_low_reg[0:LANES-1];
+  reg [1:0] p_carry_reg[0:LANES-1];
+  reg [GSQ_HIGH_W-1:0] high_re_reg[0:LANES-1];
+  reg [GSQ_HIGH_W-1:0] high_im_reg[0:LANES-1];
+  reg [P_HIGH_W-1:0] p_high_reg[0:LANES-1];
+  reg [P_LOW_W+1:0] p_low_sum[0:LANES-1];
   reg p_final_reg;
+
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      p_low_sum[i] = {2'b00, p_low_reg[i]} + {2'b00, sq_re_reg[i][P_LOW_W-1:0]}
+          + {2'b00, sq_im_reg[i][P_LOW_W-1:0]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
-      sq_valid_reg   <= 1'b0;
-      sq_last_reg    <= 1'b0;
-      pair_valid_reg <= 1'b0;
-      pair_last_reg  <= 1'b0;
-      p_final_reg    <= 1'b0;
+      sq_valid_reg  <= 1'b0;
+      sq_last_reg   <= 1'b0;
+      low_valid_reg <= 1'b0;
+      low_last_reg  <= 1'b0;
+      p_final_reg   <= 1'b0;
     end else begin
-      sq_valid_reg   <= g_valid_reg;
-      sq_last_reg    <= g_valid_reg && g_last_reg;
-      pair_valid_reg <= sq_valid_reg;
-      pair_last_reg  <= sq_last_reg;
-      p_final_reg    <= pair_last_reg;
+      sq_valid_reg  <= g_valid_reg;
+      sq_last_reg   <= g_valid_reg && g_last_reg;
+      low_valid_reg <= sq_valid_reg;
+      low_last_reg  <= sq_last_reg;
+      p_final_reg   <= low_last_reg;
     end
   end
 
@@ -320,38 +341,63 @@ module bss_dmrs (
         sq_im_reg[i] <= g_square_im[i][GSQ_W-1:0];
       end
       if (sq_valid_reg) begin
-        pair_reg[i] <= {1'b0, sq_re_reg[i]} + {1'b0, sq_im_reg[i]};
+        high_re_reg[i] <= sq_re_reg[i][GSQ_W-1:P_LOW_W];
+        high_im_reg[i] <= sq_im_reg[i][GSQ_W-1:P_LOW_W];
       end
       if (start) begin
-        p_reg[i] <= {P_W{1'b0}};
-      end else if (pair_valid_reg) begin
-        p_reg[i] <= p_reg[i] + {{(P_W - GSQ_W - 1) {1'b0}}, pair_reg[i]};
+        p_low_reg[i]   <= {P_LOW_W{1'b0}};
+        p_carry_reg[i] <= 2'b00;
+        p_high_reg[i]  <= {P_HIGH_W{1'b0}};
+      end else begin
+        if (sq_valid_reg) begin
+          p_low_reg[i]   <= p_low_sum[i][P_LOW_W-1:0];
+          p_carry_reg[i] <= p_low_sum[i][P_LOW_W+1:P_LOW_W];
+        end
+        if (low_valid_reg) begin
+          p_high_reg[i] <= p_high_reg[i] + {{(P_HIGH_W - GSQ_HIGH_W) {1'b0}}, high_re_reg[i]}
+              + {{(P_HIGH_W - GSQ_HIGH_W) {1'b0}}, high_im_reg[i]}
+              + {{(P_HIGH_W - 2) {1'b0}}, p_carry_reg[i]};
+        end
       end
     end
   end
 
   assign p_final = p_final_reg;
 
-  // RE energy
+  // RE energy, split as the P sums
   reg ysq_valid_reg;
   reg [YSQ_W-1:0] ysq_re_reg;
   reg [YSQ_W-1:0] ysq_im_reg;
-  reg ypair_valid_reg;
-  reg [YSQ_W:0] ypair_reg;
-  reg [E_W-1:0] energy_reg;
+  reg ylow_valid_reg;
+  reg [E_LOW_W-1:0] energy_low_reg;
+  reg [1:0] energy_carry_reg;
+  reg [YSQ_HIGH_W-1:0] yhigh_re_reg;
+  reg [YSQ_HIGH_W-1:0] yhigh_im_reg;
+  reg [E_HIGH_W-1:0] energy_high_reg;
   wire signed [YSQ_W-1:0] y_square_re = y_re_reg * y_re_reg;
   wire signed [YSQ_W-1:0] y_square_im = y_im_reg * y_im_reg;
+  wire [E_LOW_W+1:0] energy_low_sum = {2'b00, energy_low_reg}
+      + {2'b00, ysq_re_reg[E_LOW_W-1:0]} + {2'b00, ysq_im_reg[E_LOW_W-1:0]};
+  wire [E_W-1:0] energy = {energy_high_reg, energy_low_reg};
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
-      ysq_valid_reg   <= 1'b0;
-      ypair_valid_reg <= 1'b0;
-      energy_reg      <= {E_W{1'b0}};
+      ysq_valid_reg    <= 1'b0;
+      ylow_valid_reg   <= 1'b0;
+      energy_low_reg   <= {E_LOW_W{1'b0}};
+      energy_carry_reg <= 2'b00;
+      energy_high_reg  <= {E_HIGH_W{1'b0}};
     end else begin
-      ysq_valid_reg   <= y_valid_reg;
-      ypair_valid_reg <= ysq_valid_reg;
-      if (ypair_valid_reg) begin
-        energy_reg <= energy_reg + {{(E_W - YSQ_W - 1) {1'b0}}, ypair_reg};
+      ysq_valid_reg  <= y_valid_reg;
+      ylow_valid_reg <= ysq_valid_reg;
+      if (ysq_valid_reg) begin
+        energy_low_reg   <= energy_low_sum[E_LOW_W-1:0];
+        energy_carry_reg <= energy_low_sum[E_LOW_W+1:E_LOW_W];
+      end
+      if (ylow_valid_reg) begin
+        energy_high_reg <= energy_high_reg + {{(E_HIGH_W - YSQ_HIGH_W) {1'b0}}, yhigh_re_reg}
+            + {{(E_HIGH_W - YSQ_HIGH_W) {1'b0}}, yhigh_im_reg}
+            + {{(E_HIGH_W - 2) {1'b0}}, energy_carry_reg};
       end
     end
   end
@@ -362,7 +408,8 @@ module bss_dmrs (
       ysq_im_reg <= y_square_im;
     end
     if (ysq_valid_reg) begin
-      ypair_reg <= {1'b0, ysq_re_reg} + {1'b0, ysq_im_reg};
+      yhigh_re_reg <= ysq_re_reg[YSQ_W-1:E_LOW_W];
+      yhigh_im_reg <= ysq_im_reg[YSQ_W-1:E_LOW_W];
     end
   end
 
@@ -380,7 +427,7 @@ module bss_dmrs (
   always @(posedge clk) begin
     if (p_final_reg) begin
       for (i = 0; i < LANES; i = i + 1) begin
-        scan_reg[i] <= p_reg[i];
+        scan_reg[i] <= {p_high_reg[i], p_low_reg[i]};
       end
     end else if (scanning) begin
       for (i = 0; i < LANES - 1; i = i + 1) begin
@@ -405,30 +452,84 @@ module bss_dmrs (
   end
 
   // Threshold test, 2^16 P(best) > T_dmrs D with D = 8 E + 1
-  reg [T_W+D_SPLIT-1:0] part_low_reg;
-  reg [T_W+D_W-D_SPLIT-1:0] part_high_reg;
-  reg [THR_W-1:0] bound_reg;
-  wire [D_W-1:0] denominator = {energy_reg, 3'b001};
-  wire [THR_W-1:0] scaled_best = {
-    {(THR_W - P_W - `BSS_THRESH_FRAC) {1'b0}}, best_reg, {`BSS_THRESH_FRAC{1'b0}}
-  };
+  // The energy is whole a cycle before the last P, so the bound is built in
+  // four narrow steps from it while the sums are scanned.
+  localparam BOUND_W = T_W + D_W;
+  localparam CHUNK_W = 12;
+  localparam PART_W = T_W + CHUNK_W;
+  localparam TOP_CHUNK_W = D_W - 3 * CHUNK_W;
+  localparam TOP_PART_W = T_W + TOP_CHUNK_W;
+  localparam PAIR_LOW_W = T_W + 2 * CHUNK_W;
+  localparam PAIR_HIGH_W = BOUND_W - 2 * CHUNK_W;
+  localparam MERGE_W = PAIR_LOW_W - 2 * CHUNK_W;
+  localparam FINAL_W = PAIR_HIGH_W - MERGE_W;
+
+  reg [PART_W-1:0] part_reg[0:2];
+  reg [TOP_PART_W-1:0] part_top_reg;
+  reg [PAIR_LOW_W-1:0] pair_low_reg;
+  reg [PAIR_HIGH_W-1:0] pair_high_reg;
+  reg [2*CHUNK_W-1:0] bound_low_reg;
+  reg [MERGE_W:0] merge_reg;
+  reg [FINAL_W-1:0] final_high_reg;
+  reg [BOUND_W-1:0] bound_reg;
+  wire [D_W-1:0] denominator = {energy, 3'b001};
+  wire [P_W+`BSS_THRESH_FRAC-1:0] scaled_best = {best_reg, {`BSS_THRESH_FRAC{1'b0}}};
 
   always @(posedge clk) begin
-    if (p_final_reg) begin
-      part_low_reg  <= t_dmrs_reg * denominator[D_SPLIT-1:0];
-      part_high_reg <= t_dmrs_reg * denominator[D_W-1:D_SPLIT];
+    for (i = 0; i < 3; i = i + 1) begin
+      part_reg[i] <= t_dmrs_reg * denominator[i*CHUNK_W+:CHUNK_W];
     end
-    if (scanning) begin
-      bound_reg <= {{(THR_W - T_W - D_SPLIT) {1'b0}}, part_low_reg}
-          + {{(THR_W - T_W - D_W) {1'b0}}, part_high_reg, {D_SPLIT{1'b0}}};
-    end
+    part_top_reg   <= t_dmrs_reg * denominator[D_W-1:3*CHUNK_W];
+    pair_low_reg   <= {{(PAIR_LOW_W - PART_W) {1'b0}}, part_reg[0]}
+        + {part_reg[1], {CHUNK_W{1'b0}}};
+    pair_high_reg  <= {{(PAIR_HIGH_W - PART_W) {1'b0}}, part_reg[2]}
+        + {part_top_reg, {CHUNK_W{1'b0}}};
+    bound_low_reg  <= pair_low_reg[2*CHUNK_W-1:0];
+    merge_reg      <= {1'b0, pair_low_reg[PAIR_LOW_W-1:2*CHUNK_W]}
+        + {1'b0, pair_high_reg[MERGE_W-1:0]};
+    final_high_reg <= pair_high_reg[PAIR_HIGH_W-1:MERGE_W];
+    bound_reg      <= {final_high_reg + {{(FINAL_W - 1) {1'b0}}, merge_reg[MERGE_W]},
+                       merge_reg[MERGE_W-1:0], bound_low_reg};
   end
 
   // The best must also clear the second best by an eighth, 8 P(second) <
   // 7 P(best), so that a near tie at low SNR ends NO_DMRS.
-  wire [P_W+2:0] best_seven = {best_reg, 3'b000} - {3'b000, best_reg};
-  wire [P_W+2:0] second_eight = {second_reg, 3'b000};
-  wire clear_margin = (second_eight < best_seven);
+  // Both tests take two cycles. The first compares the low halves and forms
+  // the low half of 7 P(best) - 8 P(second) with its borrow, and the second
+  // finishes the high halves.
+  localparam TEST_W = P_W + `BSS_THRESH_FRAC;
+  localparam TEST_LOW_W = TEST_W / 2;
+  localparam MARGIN_W = P_W + 4;
+  localparam MARGIN_LOW_W = MARGIN_W / 2;
+  localparam MARGIN_HIGH_W = MARGIN_W - MARGIN_LOW_W;
+
+  reg above_high_reg;
+  reg equal_high_reg;
+  reg above_low_reg;
+  reg margin_low_nonzero_reg;
+  reg [1:0] margin_borrow_reg;
+  wire [TEST_W-1:0] bound_wide = {{(TEST_W - BOUND_W) {1'b0}}, bound_reg};
+  wire [MARGIN_W-1:0] best_eight = {1'b0, best_reg, 3'b000};
+  wire [MARGIN_W-1:0] best_one = {4'b0000, best_reg};
+  wire [MARGIN_W-1:0] second_eight = {1'b0, second_reg, 3'b000};
+  wire [MARGIN_LOW_W+1:0] margin_low = {2'b00, best_eight[MARGIN_LOW_W-1:0]}
+      - {2'b00, best_one[MARGIN_LOW_W-1:0]} - {2'b00, second_eight[MARGIN_LOW_W-1:0]};
+  wire [MARGIN_HIGH_W-1:0] margin_high = best_eight[MARGIN_W-1:MARGIN_LOW_W]
+      - best_one[MARGIN_W-1:MARGIN_LOW_W] - second_eight[MARGIN_W-1:MARGIN_LOW_W]
+      + {{(MARGIN_HIGH_W - 2) {margin_borrow_reg[1]}}, margin_borrow_reg};
+  wire clear_margin = !margin_high[MARGIN_HIGH_W-1]
+      && ((margin_high != {MARGIN_HIGH_W{1'b0}}) || margin_low_nonzero_reg);
+  wire above_bound = above_high_reg || (equal_high_reg && above_low_reg);
+
+  always @(posedge clk) begin
+    if (state_reg == ST_TEST) begin
+      above_high_reg <= scaled_best[TEST_W-1:TEST_LOW_W] > bound_wide[TEST_W-1:TEST_LOW_W];
+      equal_high_reg <= scaled_best[TEST_W-1:TEST_LOW_W] == bound_wide[TEST_W-1:TEST_LOW_W];
+      above_low_reg <= scaled_best[TEST_LOW_W-1:0] > bound_wide[TEST_LOW_W-1:0];
+      margin_low_nonzero_reg <= (margin_low[MARGIN_LOW_W-1:0] != {MARGIN_LOW_W{1'b0}});
+      margin_borrow_reg <= margin_low[MARGIN_LOW_W+1:MARGIN_LOW_W];
+    end
+  end
 
   // Result
   reg  [`BSS_DMRS_RES_W-1:0] result_reg;
@@ -450,9 +551,9 @@ module bss_dmrs (
   );
 
   always @(posedge clk) begin
-    if (state_reg == ST_TEST) begin
+    if (state_reg == ST_RESULT) begin
       result_reg                   <= {`BSS_DMRS_RES_W{1'b0}};
-      result_reg[`BSS_DMRS_PASS]   <= (scaled_best > bound_reg) && clear_margin;
+      result_reg[`BSS_DMRS_PASS]   <= above_bound && clear_margin;
       result_reg[`BSS_DMRS_IBAR]   <= best_ibar_reg;
       result_reg[`BSS_DMRS_BEST]   <= best_packed;
       result_reg[`BSS_DMRS_SECOND] <= second_packed;

@@ -41,11 +41,13 @@ module bss_fft_stage #(
   localparam COUNT_W = 8 - STAGE;
   localparam INDEX_W = (COUNT_W > 1) ? COUNT_W - 1 : 1;
   localparam TW_INDEX_W = 7;
+  localparam PIPE = (SPAN > 2);
+  localparam OUT_LAT = PIPE ? 2 : 1;
 
   reg        [   COUNT_W-1:0] count_reg;
   reg        [  2*LINE_W-1:0] line_reg                           [0:SPAN-1];
 
-  reg        [           1:0] valid_reg;
+  reg        [     OUT_LAT:0] valid_reg;
   reg signed [     PRE_W-1:0] pre_re_reg;
   reg signed [     PRE_W-1:0] pre_im_reg;
   reg signed [      TW_W-1:0] tw_re_reg;
@@ -151,12 +153,56 @@ module bss_fft_stage #(
     end
   end
 
-  // Twiddle product on the way out, one multiply and its sum per cycle
+  // Twiddle product on the way out
+  // A stage with more than two twiddles registers its four products and sums
+  // them a cycle later. The last two stages multiply by 1 and -j only, which
+  // synthesis reduces to shifts, so they keep the single cycle.
   wire [2*TW_W-1:0] twiddle = bss_twiddle(tw_index);
-  wire signed [PRODUCT_W-1:0] rr = pre_re_reg * tw_re_reg;
-  wire signed [PRODUCT_W-1:0] ii = pre_im_reg * tw_im_reg;
-  wire signed [PRODUCT_W-1:0] ri = pre_re_reg * tw_im_reg;
-  wire signed [PRODUCT_W-1:0] ir = pre_im_reg * tw_re_reg;
+  wire signed [PRODUCT_W-1:0] rr;
+  wire signed [PRODUCT_W-1:0] ii;
+  wire signed [PRODUCT_W-1:0] ri;
+  wire signed [PRODUCT_W-1:0] ir;
+  wire rotate_out;
+  wire [DATA_W-1:0] pass_re;
+  wire [DATA_W-1:0] pass_im;
+
+  generate
+    if (PIPE) begin : g_products
+      reg signed [PRODUCT_W-1:0] rr_reg;
+      reg signed [PRODUCT_W-1:0] ii_reg;
+      reg signed [PRODUCT_W-1:0] ri_reg;
+      reg signed [PRODUCT_W-1:0] ir_reg;
+      reg rotate_out_reg;
+      reg [DATA_W-1:0] pass_re_reg;
+      reg [DATA_W-1:0] pass_im_reg;
+
+      always @(posedge clk) begin
+        rr_reg         <= pre_re_reg * tw_re_reg;
+        ii_reg         <= pre_im_reg * tw_im_reg;
+        ri_reg         <= pre_re_reg * tw_im_reg;
+        ir_reg         <= pre_im_reg * tw_re_reg;
+        rotate_out_reg <= rotate_reg;
+        pass_re_reg    <= pre_re_reg[DATA_W-1:0];
+        pass_im_reg    <= pre_im_reg[DATA_W-1:0];
+      end
+
+      assign rr         = rr_reg;
+      assign ii         = ii_reg;
+      assign ri         = ri_reg;
+      assign ir         = ir_reg;
+      assign rotate_out = rotate_out_reg;
+      assign pass_re    = pass_re_reg;
+      assign pass_im    = pass_im_reg;
+    end else begin : g_direct
+      assign rr         = pre_re_reg * tw_re_reg;
+      assign ii         = pre_im_reg * tw_im_reg;
+      assign ri         = pre_re_reg * tw_im_reg;
+      assign ir         = pre_im_reg * tw_re_reg;
+      assign rotate_out = rotate_reg;
+      assign pass_re    = pre_re_reg[DATA_W-1:0];
+      assign pass_im    = pre_im_reg[DATA_W-1:0];
+    end
+  endgenerate
 
   // The rounding shift drops the low bits, and no result needs more than
   // 18 bits, so the top bits of the sums are never read.
@@ -167,9 +213,9 @@ module bss_fft_stage #(
 
   always @(posedge clk) begin
     if (!rst_n || kill) begin
-      valid_reg <= 2'b00;
+      valid_reg <= {(OUT_LAT + 1) {1'b0}};
     end else begin
-      valid_reg <= {valid_reg[0], in_valid};
+      valid_reg <= {valid_reg[OUT_LAT-1:0], in_valid};
     end
   end
 
@@ -180,14 +226,14 @@ module bss_fft_stage #(
     tw_im_reg  <= twiddle[2*TW_W-1:TW_W];
     rotate_reg <= rotate;
 
-    if (rotate_reg) begin
+    if (rotate_out) begin
       out_data_reg <= {rot_im[SHIFT+DATA_W-1:SHIFT], rot_re[SHIFT+DATA_W-1:SHIFT]};
     end else begin
-      out_data_reg <= {pre_im_reg[DATA_W-1:0], pre_re_reg[DATA_W-1:0]};
+      out_data_reg <= {pass_im, pass_re};
     end
   end
 
-  assign out_valid = valid_reg[1];
+  assign out_valid = valid_reg[OUT_LAT];
   assign out_data  = out_data_reg;
 
 endmodule

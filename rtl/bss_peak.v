@@ -89,16 +89,51 @@ module bss_peak (
   integer report_index;
   integer issue_index;
   integer slot_index;
+  integer info_index;
 
   // Index arithmetic modulo 2^32
+  // The range checks below subtract only the low 11 bits in full, which hold
+  // every offset they accept. The high parts give a zero high offset when they
+  // differ by the carry of the low part, so no carry runs all 32 bits.
+  localparam SPAN_LOW_W = 11;
+  localparam SPAN_HIGH_W = IDX_W - SPAN_LOW_W;
+  localparam [SPAN_HIGH_W-1:0] HIGH_ONE = 1;
+
+  // start - timing + advance lies in (259 + advance, 1077]
   function spans;
     input [IDX_W-1:0] start;
     input [IDX_W-1:0] timing;
     input [ADVANCE_W-1:0] advance;
-    reg [IDX_W-1:0] offset;
+    reg [SPAN_LOW_W+1:0] low;
+    reg [SPAN_HIGH_W-1:0] high;
+    reg high_zero;
     begin
-      offset = start - timing + {{(IDX_W - ADVANCE_W) {1'b0}}, advance};
-      spans  = (offset <= LAST_OFFSET) && (offset > LAG_TO_START + {{(IDX_W - ADVANCE_W) {1'b0}}, advance});
+      low = {2'b00, start[SPAN_LOW_W-1:0]} - {2'b00, timing[SPAN_LOW_W-1:0]}
+          + {{(SPAN_LOW_W + 2 - ADVANCE_W) {1'b0}}, advance};
+      high = start[IDX_W-1:SPAN_LOW_W] - timing[IDX_W-1:SPAN_LOW_W];
+      case (low[SPAN_LOW_W+1:SPAN_LOW_W])
+        2'b00:   high_zero = (high == {SPAN_HIGH_W{1'b0}});
+        2'b01:   high_zero = (high == {SPAN_HIGH_W{1'b1}});
+        default: high_zero = (high == HIGH_ONE);
+      endcase
+      spans = high_zero && (low[SPAN_LOW_W-1:0] <= LAST_OFFSET[SPAN_LOW_W-1:0]) &&
+          (low[SPAN_LOW_W-1:0] > LAG_TO_START[SPAN_LOW_W-1:0]
+              + {{(SPAN_LOW_W - ADVANCE_W) {1'b0}}, advance});
+    end
+  endfunction
+
+  // The low part of start - first, with a flag for a zero high part, from
+  // the high part of first plus one registered beside first
+  function [SPAN_LOW_W:0] near_offset;
+    input [IDX_W-1:0] start;
+    input [IDX_W-1:0] first;
+    input [SPAN_HIGH_W-1:0] first_next;
+    reg [SPAN_LOW_W:0] low;
+    begin
+      low = {1'b0, start[SPAN_LOW_W-1:0]} - {1'b0, first[SPAN_LOW_W-1:0]};
+      near_offset[SPAN_LOW_W] = low[SPAN_LOW_W] ? (start[IDX_W-1:SPAN_LOW_W] == first_next) :
+          (start[IDX_W-1:SPAN_LOW_W] == first[IDX_W-1:SPAN_LOW_W]);
+      near_offset[SPAN_LOW_W-1:0] = low[SPAN_LOW_W-1:0];
     end
   endfunction
 
@@ -259,17 +294,20 @@ module bss_peak (
   reg [SEQS-1:0] still_open;
   reg [SEQS-1:0] take_lag;
   reg [SEQS-1:0] report;
-  reg [IDX_W-1:0] distance[0:SEQS-1];
+  reg [SPAN_HIGH_W-1:0] best_timing_next_reg[0:SEQS-1];
+  reg [SPAN_HIGH_W-1:0] best_window_next_reg[0:SEQS-1];
+  reg [SPAN_LOW_W:0] distance[0:SEQS-1];
 
   always @(*) begin
     for (search_index = 0; search_index < SEQS; search_index = search_index + 1) begin
       pass[search_index] = s2_valid_reg && s2_tested_reg && lag_enable && lag_mask[search_index] && s2_floor_reg &&
           ({s2_metric_reg[search_index], {`BSS_T_PSS_FRAC{1'b0}}} > s2_te_reg);
       still_open[search_index] = open_reg[search_index] && !s2_restart_reg;
-      distance[search_index] = s2_timing_reg - best_timing_reg[search_index];
+      distance[search_index] = near_offset(s2_timing_reg, best_timing_reg[search_index],
+                                           best_timing_next_reg[search_index]);
       take_lag[search_index] = pass[search_index] && (!still_open[search_index] || (s2_metric_reg[search_index] > best_metric_reg[search_index]));
       report[search_index] = s2_valid_reg && still_open[search_index] && !take_lag[search_index] &&
-          (distance[search_index] == {{(IDX_W - WINDOW_W) {1'b0}}, lag_window});
+          (distance[search_index] == {1'b1, {(SPAN_LOW_W - WINDOW_W) {1'b0}}, lag_window});
     end
   end
 
@@ -283,6 +321,8 @@ module bss_peak (
       if (take_lag[best_index]) begin
         best_timing_reg[best_index] <= s2_timing_reg;
         best_window_reg[best_index] <= s2_window_reg;
+        best_timing_next_reg[best_index] <= s2_timing_reg[IDX_W-1:SPAN_LOW_W] + HIGH_ONE;
+        best_window_next_reg[best_index] <= s2_window_reg[IDX_W-1:SPAN_LOW_W] + HIGH_ONE;
         best_metric_reg[best_index] <= s2_metric_reg[best_index];
         best_energy_reg[best_index] <= s2_energy_reg;
         best_c1_reg[best_index] <= s2_c1_reg[best_index*CPLX_W+:CPLX_W];
@@ -341,25 +381,36 @@ module bss_peak (
   endgenerate
 
   reg [SEQS-1:0] slot_valid_reg;
-  reg [INFO_W-1:0] slot_info_reg[0:SEQS-1];
+  // A slot's sequence is its index, so the slots leave out the sequence field.
+  reg [INFO_W-3:0] slot_info_reg[0:SEQS-1];
+  reg [INFO_W-1:0] slot_info[0:SEQS-1];
   reg [CPLX_W-1:0] slot_c1_reg[0:SEQS-1];
   reg [CPLX_W-1:0] slot_c2_reg[0:SEQS-1];
 
   // A start at or before the lag gives an offset of at most 259 + a
-  wire [IDX_W-1:0] lag_lead = LAG_TO_START +
-      {{(IDX_W - ADVANCE_W) {1'b0}}, lag_snapshot[SNAP_W-LMAX_W-1-:ADVANCE_W]};
-  reg [IDX_W-1:0] pend_offset[0:SEQS-1];
-  reg [IDX_W-1:0] pulse_offset[0:SEQS-1];
+  wire [SPAN_LOW_W-1:0] lag_lead = LAG_TO_START[SPAN_LOW_W-1:0] +
+      {{(SPAN_LOW_W - ADVANCE_W) {1'b0}}, lag_snapshot[SNAP_W-LMAX_W-1-:ADVANCE_W]};
+  reg [SPAN_LOW_W:0] pend_offset[0:SEQS-1];
+  reg [SPAN_LOW_W:0] pulse_offset[0:SEQS-1];
+  reg [SEQS-1:0] pend_hit;
+  reg [SEQS-1:0] pulse_hit;
   reg [SEQS-1:0] report_mark;
   reg [INFO_W-1:0] report_info[0:SEQS-1];
 
   always @(*) begin
     for (report_index = 0; report_index < SEQS; report_index = report_index + 1) begin
-      pend_offset[report_index] = check_start - best_window_reg[report_index];
-      pulse_offset[report_index] = seg_start - best_window_reg[report_index];
-      report_mark[report_index] = (check_pend && (pend_offset[report_index] <= LAST_OFFSET) &&
-          (pend_offset[report_index] > lag_lead)) || (seg_change &&
-          (pulse_offset[report_index] <= LAST_OFFSET) && (pulse_offset[report_index] > lag_lead));
+      pend_offset[report_index] = near_offset(check_start, best_window_reg[report_index],
+                                              best_window_next_reg[report_index]);
+      pulse_offset[report_index] = near_offset(seg_start, best_window_reg[report_index],
+                                               best_window_next_reg[report_index]);
+      pend_hit[report_index] = pend_offset[report_index][SPAN_LOW_W] &&
+          (pend_offset[report_index][SPAN_LOW_W-1:0] <= LAST_OFFSET[SPAN_LOW_W-1:0]) &&
+          (pend_offset[report_index][SPAN_LOW_W-1:0] > lag_lead);
+      pulse_hit[report_index] = pulse_offset[report_index][SPAN_LOW_W] &&
+          (pulse_offset[report_index][SPAN_LOW_W-1:0] <= LAST_OFFSET[SPAN_LOW_W-1:0]) &&
+          (pulse_offset[report_index][SPAN_LOW_W-1:0] > lag_lead);
+      report_mark[report_index] = (check_pend && pend_hit[report_index]) ||
+          (seg_change && pulse_hit[report_index]);
       report_info[report_index] = {
         report_index[1:0],
         best_timing_reg[report_index],
@@ -385,6 +436,12 @@ module bss_peak (
 
   wire [SEQS-1:0] issue_hot = issue ? ({{(SEQS - 1) {1'b0}}, 1'b1} << issue_seq) : {SEQS{1'b0}};
 
+  always @(*) begin
+    for (info_index = 0; info_index < SEQS; info_index = info_index + 1) begin
+      slot_info[info_index] = {info_index[1:0], slot_info_reg[info_index]};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_valid_reg <= {SEQS{1'b0}};
@@ -393,11 +450,11 @@ module bss_peak (
     end
     for (slot_index = 0; slot_index < SEQS; slot_index = slot_index + 1) begin
       if (report[slot_index]) begin
-        slot_info_reg[slot_index] <= report_info[slot_index];
+        slot_info_reg[slot_index] <= report_info[slot_index][INFO_W-3:0];
         slot_c1_reg[slot_index]   <= best_c1_reg[slot_index];
         slot_c2_reg[slot_index]   <= best_c2_reg[slot_index];
-      end else if (mark_now(slot_info_reg[slot_index], seg_change, seg_start)) begin
-        slot_info_reg[slot_index] <= {slot_info_reg[slot_index][INFO_W-1:1], 1'b1};
+      end else if (mark_now(slot_info[slot_index], seg_change, seg_start)) begin
+        slot_info_reg[slot_index] <= {slot_info_reg[slot_index][INFO_W-3:1], 1'b1};
       end
     end
   end
@@ -421,7 +478,7 @@ module bss_peak (
   reg [CPLX_W-1:0] x1_c1_reg;
   reg [CPLX_W-1:0] x1_c2_reg;
 
-  wire [INFO_W-1:0] issue_info = slot_info_reg[issue_seq];
+  wire [INFO_W-1:0] issue_info = slot_info[issue_seq];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -438,8 +495,32 @@ module bss_peak (
   wire signed [PART_W-1:0] x1_im1 = x1_c1_reg[CPLX_W-1:PART_W];
   wire signed [PART_W-1:0] x1_re2 = x1_c2_reg[PART_W-1:0];
   wire signed [PART_W-1:0] x1_im2 = x1_c2_reg[CPLX_W-1:PART_W];
-  wire signed [IN_W-1:0] product_re = x1_re2 * x1_re1 + x1_im2 * x1_im1;
-  wire signed [IN_W-1:0] product_im = x1_im2 * x1_re1 - x1_re2 * x1_im1;
+
+  // Products, then their sums a cycle later
+  reg x2_valid_reg;
+  reg signed [PROD_W-1:0] prod_rr_reg;
+  reg signed [PROD_W-1:0] prod_ii_reg;
+  reg signed [PROD_W-1:0] prod_ir_reg;
+  reg signed [PROD_W-1:0] prod_ri_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      x2_valid_reg <= 1'b0;
+    end else begin
+      x2_valid_reg <= x1_valid_reg;
+    end
+    prod_rr_reg <= x1_re2 * x1_re1;
+    prod_ii_reg <= x1_im2 * x1_im1;
+    prod_ir_reg <= x1_im2 * x1_re1;
+    prod_ri_reg <= x1_re2 * x1_im1;
+  end
+
+  wire signed [IN_W-1:0] rr_wide = {{(IN_W - PROD_W) {prod_rr_reg[PROD_W-1]}}, prod_rr_reg};
+  wire signed [IN_W-1:0] ii_wide = {{(IN_W - PROD_W) {prod_ii_reg[PROD_W-1]}}, prod_ii_reg};
+  wire signed [IN_W-1:0] ir_wide = {{(IN_W - PROD_W) {prod_ir_reg[PROD_W-1]}}, prod_ir_reg};
+  wire signed [IN_W-1:0] ri_wide = {{(IN_W - PROD_W) {prod_ri_reg[PROD_W-1]}}, prod_ri_reg};
+  wire signed [IN_W-1:0] product_re = rr_wide + ii_wide;
+  wire signed [IN_W-1:0] product_im = ir_wide - ri_wide;
 
   reg cordic_valid_reg;
   reg [IN_W-1:0] cordic_x_reg;
@@ -449,7 +530,7 @@ module bss_peak (
     if (!rst_n) begin
       cordic_valid_reg <= 1'b0;
     end else begin
-      cordic_valid_reg <= x1_valid_reg;
+      cordic_valid_reg <= x2_valid_reg;
     end
     cordic_x_reg <= product_re;
     cordic_y_reg <= product_im;

@@ -32,15 +32,34 @@ module bss_peak_queue (
   integer entry;
 
   // Whether a segment starting at start cuts the job of a candidate of an
-  // earlier lag
+  // earlier lag, start - timing + advance in (259 + advance, 1077]
+  // Only the low 11 bits go through the full sum. The high parts give a zero
+  // high offset when they differ by the carry of the low part, so no carry
+  // runs all 32 bits.
+  localparam SPAN_LOW_W = 11;
+  localparam SPAN_HIGH_W = IDX_W - SPAN_LOW_W;
+  localparam ADVANCE_W = `BSS_ADVANCE_W;
+  localparam [SPAN_HIGH_W-1:0] HIGH_ONE = 1;
+
   function spans;
     input [IDX_W-1:0] start;
     input [IDX_W-1:0] timing;
-    input [`BSS_ADVANCE_W-1:0] advance;
-    reg [IDX_W-1:0] offset;
+    input [ADVANCE_W-1:0] advance;
+    reg [SPAN_LOW_W+1:0] low;
+    reg [SPAN_HIGH_W-1:0] high;
+    reg high_zero;
     begin
-      offset = start - timing + {{(IDX_W - `BSS_ADVANCE_W) {1'b0}}, advance};
-      spans  = (offset <= LAST_OFFSET) && (offset > LAG_TO_START + {{(IDX_W - `BSS_ADVANCE_W) {1'b0}}, advance});
+      low = {2'b00, start[SPAN_LOW_W-1:0]} - {2'b00, timing[SPAN_LOW_W-1:0]}
+          + {{(SPAN_LOW_W + 2 - ADVANCE_W) {1'b0}}, advance};
+      high = start[IDX_W-1:SPAN_LOW_W] - timing[IDX_W-1:SPAN_LOW_W];
+      case (low[SPAN_LOW_W+1:SPAN_LOW_W])
+        2'b00:   high_zero = (high == {SPAN_HIGH_W{1'b0}});
+        2'b01:   high_zero = (high == {SPAN_HIGH_W{1'b1}});
+        default: high_zero = (high == HIGH_ONE);
+      endcase
+      spans = high_zero && (low[SPAN_LOW_W-1:0] <= LAST_OFFSET[SPAN_LOW_W-1:0]) &&
+          (low[SPAN_LOW_W-1:0] > LAG_TO_START[SPAN_LOW_W-1:0]
+              + {{(SPAN_LOW_W - ADVANCE_W) {1'b0}}, advance});
     end
   endfunction
 

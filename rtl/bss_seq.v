@@ -65,6 +65,8 @@ module bss_seq (
   localparam NID_W = `BSS_NID_W;
   localparam BEAT_W = `BSS_REC_BEAT_W;
   localparam [IDX_W-1:0] SPAN_LAST = `BSS_JOB_SPAN - 1;
+  localparam SPAN_LOW_W = 11;
+  localparam SPAN_HIGH_W = IDX_W - SPAN_LOW_W;
 
   // Track states, one track per grid half
   localparam TRK_W = 3;
@@ -103,6 +105,7 @@ module bss_seq (
   reg hold_flush_reg;
   reg hold_late_reg;
   reg [IDX_W-1:0] late_start_reg;
+  reg [SPAN_HIGH_W-1:0] hold_w_next_reg;
 
   // Tracks
   reg [1:0] trk_valid_reg;
@@ -119,6 +122,7 @@ module bss_seq (
   reg [FFT_W-1:0] fft_state_reg;
   reg fft_half_reg;
   reg [`BSS_JOB_W-1:0] job_data_reg;
+  reg [SPAN_HIGH_W-1:0] job_w_next_reg;
   reg fft_kill_reg;
   reg fft_flush_sent_reg;
   reg fft_flush_reg;
@@ -152,19 +156,44 @@ module bss_seq (
   wire take_flushed = cand_take & (flush_base != {LEVEL_W{1'b0}});
   wire [LEVEL_W-1:0] flush_count_next = flush_base - {{(LEVEL_W - 1) {1'b0}}, take_flushed};
 
-  wire [IDX_W-1:0] cand_w = cand_data[`BSS_CAND_TIMING] -
-      {{(IDX_W - `BSS_ADVANCE_W) {1'b0}}, cand_data[`BSS_CAND_ADVANCE]};
+  // (c - w) mod 2^32 <= SPAN_LAST
+  // Only the low 11 bits are subtracted. The high part of the difference is
+  // zero when the high part of c equals that of w, or that plus one after a
+  // borrow. We register the high part of w plus one along with w, so no carry
+  // runs all 32 bits.
+  function in_span;
+    input [IDX_W-1:0] start;
+    input [IDX_W-1:0] w;
+    input [SPAN_HIGH_W-1:0] w_next;
+    reg [SPAN_LOW_W:0] low_dist;
+    reg high_zero;
+    begin
+      low_dist = {1'b0, start[SPAN_LOW_W-1:0]} - {1'b0, w[SPAN_LOW_W-1:0]};
+      high_zero = low_dist[SPAN_LOW_W] ? (start[IDX_W-1:SPAN_LOW_W] == w_next) :
+          (start[IDX_W-1:SPAN_LOW_W] == w[IDX_W-1:SPAN_LOW_W]);
+      in_span = high_zero && (low_dist[SPAN_LOW_W-1:0] <= SPAN_LAST[SPAN_LOW_W-1:0]);
+    end
+  endfunction
+
+  // Window start w and its high part plus one
+  wire [IDX_W-1:0] cand_timing = cand_data[`BSS_CAND_TIMING];
+  wire [SPAN_LOW_W:0] cand_w_low = {1'b0, cand_timing[SPAN_LOW_W-1:0]} -
+      {{(SPAN_LOW_W + 1 - `BSS_ADVANCE_W) {1'b0}}, cand_data[`BSS_CAND_ADVANCE]};
+  wire [SPAN_HIGH_W-1:0] cand_timing_high = cand_timing[IDX_W-1:SPAN_LOW_W];
+  wire [SPAN_HIGH_W-1:0] cand_w_high = cand_w_low[SPAN_LOW_W] ? cand_timing_high - 1'b1 :
+      cand_timing_high;
+  wire [SPAN_HIGH_W-1:0] cand_w_next = cand_w_low[SPAN_LOW_W] ? cand_timing_high :
+      cand_timing_high + 1'b1;
+  wire [IDX_W-1:0] cand_w = {cand_w_high, cand_w_low[SPAN_LOW_W-1:0]};
 
   // Segment marks of the held candidate and of an offered job. A change in
   // the cycle a candidate is taken is checked one cycle later against the
   // latched start, so each compare sees a registered window start.
-  wire [IDX_W-1:0] hold_dist = seg_start - hold_w_reg;
-  wire [IDX_W-1:0] late_dist = late_start_reg - hold_w_reg;
-  wire [IDX_W-1:0] offer_dist = seg_start - job_data_reg[`BSS_JOB_WSTART];
-  wire hold_seg_hit = hold_valid_reg & seg_change & (hold_dist <= SPAN_LAST);
-  wire hold_late_hit = hold_valid_reg & hold_late_reg & (late_dist <= SPAN_LAST);
+  wire hold_seg_hit = hold_valid_reg & seg_change & in_span(seg_start, hold_w_reg, hold_w_next_reg);
+  wire hold_late_hit = hold_valid_reg & hold_late_reg &
+      in_span(late_start_reg, hold_w_reg, hold_w_next_reg);
   wire offer_seg_hit = (fft_state_reg == FFT_OFFER) & ~fft_kill_reg & seg_change &
-      (offer_dist <= SPAN_LAST);
+      in_span(seg_start, job_data_reg[`BSS_JOB_WSTART], job_w_next_reg);
 
   // Job issue
   wire hold_marked = hold_trunc_reg | hold_flush_reg | hold_seg_hit | hold_late_hit | flush_req;
@@ -296,9 +325,10 @@ module bss_seq (
 
   always @(posedge clk) begin
     if (cand_take) begin
-      hold_cand_reg  <= cand_data;
-      hold_w_reg     <= cand_w;
-      late_start_reg <= seg_start;
+      hold_cand_reg   <= cand_data;
+      hold_w_reg      <= cand_w;
+      hold_w_next_reg <= cand_w_next;
+      late_start_reg  <= seg_start;
     end
   end
 
@@ -348,6 +378,7 @@ module bss_seq (
       job_data_reg <= {
         issue_half, hold_cand_reg[`BSS_CAND_COARSE], hold_cand_reg[`BSS_CAND_ADVANCE], hold_w_reg
       };
+      job_w_next_reg <= hold_w_next_reg;
     end
   end
 

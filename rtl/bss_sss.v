@@ -46,8 +46,6 @@ module bss_sss (
   localparam POWER_W = 40;
   localparam COH_W = 48;
   localparam NORM_W = METRIC_W;
-  localparam THR_W = 64;
-  localparam SPLIT = 23;
   localparam T_W = `BSS_THRESH_W;
   localparam CIN_W = `BSS_CORDIC_IN_W;
   localparam FREQ_W = `BSS_FREQ_W;
@@ -489,16 +487,35 @@ module bss_sss (
   );
 
   // Threshold test, 2^16 S(best) > T_sss (127 N + 1)
+  // The normalizer is ready a few cycles after the first pass, long before the
+  // best hypothesis, so the bound is built in four narrow steps from it. The
+  // compare is split into two halves to keep the carry chain short.
+  localparam BOUND_W = T_W + NORM_W;
+  localparam CHUNK_W = 12;
+  localparam PART_W = T_W + CHUNK_W;
+  localparam TOP_CHUNK_W = NORM_W - 3 * CHUNK_W;
+  localparam TOP_PART_W = T_W + TOP_CHUNK_W;
+  localparam PAIR_LOW_W = T_W + 2 * CHUNK_W;
+  localparam PAIR_HIGH_W = BOUND_W - 2 * CHUNK_W;
+  localparam MERGE_W = PAIR_LOW_W - 2 * CHUNK_W;
+  localparam FINAL_W = PAIR_HIGH_W - MERGE_W;
+  localparam CMP_LOW_W = BOUND_W / 2;
+
   reg [NORM_W-1:0] norm_reg;
   reg [METRIC_W-1:0] metric_reg;
   reg [1:0] test_stage_reg;
-  reg [T_W+SPLIT-1:0] part_low_reg;
-  reg [T_W+NORM_W-SPLIT-1:0] part_high_reg;
-  reg [THR_W-1:0] bound_reg;
-  wire [NORM_W-1:0] norm_full = {{(NORM_W - POWER_W) {1'b0}}, norm_total};
-  wire [THR_W-1:0] scaled_metric = {
-    {(THR_W - METRIC_W - `BSS_THRESH_FRAC) {1'b0}}, metric_reg, {`BSS_THRESH_FRAC{1'b0}}
-  };
+  reg [PART_W-1:0] part_reg[0:2];
+  reg [TOP_PART_W-1:0] part_top_reg;
+  reg [PAIR_LOW_W-1:0] pair_low_reg;
+  reg [PAIR_HIGH_W-1:0] pair_high_reg;
+  reg [2*CHUNK_W-1:0] bound_low_reg;
+  reg [MERGE_W:0] merge_reg;
+  reg [FINAL_W-1:0] final_high_reg;
+  reg [BOUND_W-1:0] bound_reg;
+  reg above_high_reg;
+  reg equal_high_reg;
+  reg above_low_reg;
+  wire [BOUND_W-1:0] scaled_metric = {metric_reg, {`BSS_THRESH_FRAC{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -514,7 +531,7 @@ module bss_sss (
         test_done_reg <= 1'b0;
       end
       if (test_stage_reg[1]) begin
-        test_pass_reg <= (scaled_metric > bound_reg);
+        test_pass_reg <= above_high_reg || (equal_high_reg && above_low_reg);
       end
     end
   end
@@ -523,11 +540,12 @@ module bss_sss (
   // whole width in one cycle. The test reads it hundreds of cycles later.
   localparam NORM_LOW_W = NORM_W / 2;
   localparam NORM_HIGH_W = NORM_W - NORM_LOW_W;
-  wire [NORM_LOW_W-1:0] norm_low_times_128 = {norm_full[NORM_LOW_W-8:0], 7'b0000000};
-  reg [NORM_W-1:NORM_LOW_W-7] norm_n_reg;
+  wire [NORM_LOW_W-1:0] norm_low_times_128 = {norm_total[NORM_LOW_W-8:0], 7'b0000000};
+  reg [POWER_W-1:NORM_LOW_W-7] norm_n_reg;
   reg [NORM_LOW_W+1:0] norm_low_reg;
   reg norm_step_reg;
-  wire [NORM_HIGH_W-1:0] norm_high_times_128 = norm_n_reg[NORM_W-8:NORM_LOW_W-7];
+  wire [NORM_W-1:NORM_LOW_W-7] norm_n = {{(NORM_W - POWER_W) {1'b0}}, norm_n_reg};
+  wire [NORM_HIGH_W-1:0] norm_high_times_128 = norm_n[NORM_W-8:NORM_LOW_W-7];
   wire [NORM_HIGH_W-1:0] norm_carry = {{(NORM_HIGH_W - 2) {norm_low_reg[NORM_LOW_W+1]}},
                                        norm_low_reg[NORM_LOW_W+1:NORM_LOW_W]};
 
@@ -541,22 +559,43 @@ module bss_sss (
 
   always @(posedge clk) begin
     if (norm_valid) begin
-      norm_n_reg   <= norm_full[NORM_W-1:NORM_LOW_W-7];
+      norm_n_reg   <= norm_total[POWER_W-1:NORM_LOW_W-7];
       norm_low_reg <= {2'b00, norm_low_times_128}
-          - {2'b00, norm_full[NORM_LOW_W-1:0]} + 1'b1;
+          - {2'b00, norm_total[NORM_LOW_W-1:0]} + 1'b1;
     end
     if (norm_step_reg) begin
-      norm_reg <= {norm_high_times_128 - norm_n_reg[NORM_W-1:NORM_LOW_W]
+      norm_reg <= {norm_high_times_128 - norm_n[NORM_W-1:NORM_LOW_W]
                        + norm_carry, norm_low_reg[NORM_LOW_W-1:0]};
     end
     if (best_valid) begin
-      metric_reg    <= best_metric;
-      part_low_reg  <= t_sss_reg * norm_reg[SPLIT-1:0];
-      part_high_reg <= t_sss_reg * norm_reg[NORM_W-1:SPLIT];
+      metric_reg <= best_metric;
     end
+  end
+
+  // Partial products, pair sums, merge
+  always @(posedge clk) begin
+    for (k = 0; k < 3; k = k + 1) begin
+      part_reg[k] <= t_sss_reg * norm_reg[k*CHUNK_W+:CHUNK_W];
+    end
+    part_top_reg   <= t_sss_reg * norm_reg[NORM_W-1:3*CHUNK_W];
+    pair_low_reg   <= {{(PAIR_LOW_W - PART_W) {1'b0}}, part_reg[0]}
+        + {part_reg[1], {CHUNK_W{1'b0}}};
+    pair_high_reg  <= {{(PAIR_HIGH_W - PART_W) {1'b0}}, part_reg[2]}
+        + {part_top_reg, {CHUNK_W{1'b0}}};
+    bound_low_reg  <= pair_low_reg[2*CHUNK_W-1:0];
+    merge_reg      <= {1'b0, pair_low_reg[PAIR_LOW_W-1:2*CHUNK_W]}
+        + {1'b0, pair_high_reg[MERGE_W-1:0]};
+    final_high_reg <= pair_high_reg[PAIR_HIGH_W-1:MERGE_W];
+    bound_reg      <= {final_high_reg + {{(FINAL_W - 1) {1'b0}}, merge_reg[MERGE_W]},
+                       merge_reg[MERGE_W-1:0], bound_low_reg};
+  end
+
+  // Compare halves, then join
+  always @(posedge clk) begin
     if (test_stage_reg[0]) begin
-      bound_reg <= {{(THR_W - T_W - SPLIT) {1'b0}}, part_low_reg}
-          + {{(THR_W - T_W - NORM_W) {1'b0}}, part_high_reg, {SPLIT{1'b0}}};
+      above_high_reg <= scaled_metric[BOUND_W-1:CMP_LOW_W] > bound_reg[BOUND_W-1:CMP_LOW_W];
+      equal_high_reg <= scaled_metric[BOUND_W-1:CMP_LOW_W] == bound_reg[BOUND_W-1:CMP_LOW_W];
+      above_low_reg  <= scaled_metric[CMP_LOW_W-1:0] > bound_reg[CMP_LOW_W-1:0];
     end
   end
 

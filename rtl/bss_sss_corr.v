@@ -37,7 +37,6 @@ module bss_sss_corr #(
   localparam SEQ_LEN = `BSS_SEQ_LEN;
   localparam Z_W = `BSS_SSS_Z_W;
   localparam W_W = Z_W + 1;
-  localparam SQ_W = METRIC_W - 1;
   localparam HYP = 112;
   localparam NID1_W = `BSS_NID1_W;
   localparam [6:0] LAST_N = SEQ_LEN - 1;
@@ -231,51 +230,111 @@ module bss_sss_corr #(
   end
 
   // Squares and metrics of both lanes
+  // Each part a is split as aH 2^12 + aL, so a^2 = aH^2 2^24 + aH aL 2^13 +
+  // aL^2. The three products are registered, then summed as a low and a high
+  // half with the low carry added one cycle later, so no carry runs all 46
+  // bits in one cycle.
+  localparam PART_LOW_W = 12;
+  localparam PART_HIGH_W = ACC_W - PART_LOW_W;
+  localparam LL_W = 2 * PART_LOW_W;
+  localparam HL_W = PART_HIGH_W + PART_LOW_W;
+  localparam HH_W = 2 * PART_HIGH_W - 1;
+  localparam CROSS_SHIFT = PART_LOW_W + 1;
+  localparam CROSS_LOW_W = LL_W - CROSS_SHIFT;
+  localparam METRIC_HIGH_W = METRIC_W - LL_W;
+
   reg sq_valid_reg;
-  reg [SQ_W-1:0] sq_re_reg[0:LANES-1];
-  reg [SQ_W-1:0] sq_im_reg[0:LANES-1];
+  reg [LL_W-1:0] sq_ll_reg[0:2*LANES-1];
+  reg signed [HL_W-1:0] sq_hl_reg[0:2*LANES-1];
+  reg [HH_W-1:0] sq_hh_reg[0:2*LANES-1];
   reg signed [ACC_W-1:0] sq_a_re_reg[0:LANES-1];
   reg signed [ACC_W-1:0] sq_a_im_reg[0:LANES-1];
+  reg low_valid_reg;
+  reg [LL_W-1:0] low_reg[0:LANES-1];
+  reg [1:0] low_carry_reg[0:LANES-1];
+  reg [METRIC_HIGH_W-1:0] high_part_reg[0:LANES-1];
+  reg signed [ACC_W-1:0] low_a_re_reg[0:LANES-1];
+  reg signed [ACC_W-1:0] low_a_im_reg[0:LANES-1];
   reg sum_valid_reg;
   reg [METRIC_W-1:0] sum_reg[0:LANES-1];
+  reg odd_low_wins_reg;
   reg signed [ACC_W-1:0] sum_a_re_reg[0:LANES-1];
   reg signed [ACC_W-1:0] sum_a_im_reg[0:LANES-1];
-  // A square never sets its sign bit.
+  // A square of the high part never sets its sign bit.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [METRIC_W-1:0] square_re[0:LANES-1];
-  reg signed [METRIC_W-1:0] square_im[0:LANES-1];
+  reg signed [2*PART_HIGH_W-1:0] square_hh[0:2*LANES-1];
   /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [ACC_W-1:0] part[0:2*LANES-1];
+  reg [PART_LOW_W-1:0] part_low[0:2*LANES-1];
+  reg signed [PART_HIGH_W-1:0] part_high[0:2*LANES-1];
+  reg [LL_W+1:0] low_sum[0:LANES-1];
+  reg [METRIC_HIGH_W-1:0] high_sum[0:LANES-1];
 
+  // Parts 2 j and 2 j + 1 are the real and imaginary parts of lane j.
   always @(*) begin
     for (j = 0; j < LANES; j = j + 1) begin
-      square_re[j] = snap_re_reg[j] * snap_re_reg[j];
-      square_im[j] = snap_im_reg[j] * snap_im_reg[j];
+      part[2*j]   = snap_re_reg[j];
+      part[2*j+1] = snap_im_reg[j];
+    end
+    for (j = 0; j < 2 * LANES; j = j + 1) begin
+      part_low[j]  = part[j][PART_LOW_W-1:0];
+      part_high[j] = part[j][ACC_W-1:PART_LOW_W];
+      square_hh[j] = part_high[j] * part_high[j];
+    end
+    for (j = 0; j < LANES; j = j + 1) begin
+      low_sum[j] = {2'b00, sq_ll_reg[2*j]} + {2'b00, sq_ll_reg[2*j+1]}
+          + {2'b00, sq_hl_reg[2*j][CROSS_LOW_W-1:0], {CROSS_SHIFT{1'b0}}}
+          + {2'b00, sq_hl_reg[2*j+1][CROSS_LOW_W-1:0], {CROSS_SHIFT{1'b0}}};
+      high_sum[j] = {{(METRIC_HIGH_W - HH_W) {1'b0}}, sq_hh_reg[2*j]}
+          + {{(METRIC_HIGH_W - HH_W) {1'b0}}, sq_hh_reg[2*j+1]}
+          + {{(METRIC_HIGH_W - HL_W + CROSS_LOW_W) {sq_hl_reg[2*j][HL_W-1]}},
+             sq_hl_reg[2*j][HL_W-1:CROSS_LOW_W]}
+          + {{(METRIC_HIGH_W - HL_W + CROSS_LOW_W) {sq_hl_reg[2*j+1][HL_W-1]}},
+             sq_hl_reg[2*j+1][HL_W-1:CROSS_LOW_W]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
       sq_valid_reg  <= 1'b0;
+      low_valid_reg <= 1'b0;
       sum_valid_reg <= 1'b0;
     end else begin
       sq_valid_reg  <= drain_active_reg;
-      sum_valid_reg <= sq_valid_reg;
+      low_valid_reg <= sq_valid_reg;
+      sum_valid_reg <= low_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    for (j = 0; j < LANES; j = j + 1) begin
-      if (drain_active_reg) begin
-        sq_re_reg[j]   <= square_re[j][SQ_W-1:0];
-        sq_im_reg[j]   <= square_im[j][SQ_W-1:0];
+    if (drain_active_reg) begin
+      for (j = 0; j < 2 * LANES; j = j + 1) begin
+        sq_ll_reg[j] <= part_low[j] * part_low[j];
+        sq_hl_reg[j] <= part_high[j] * $signed({1'b0, part_low[j]});
+        sq_hh_reg[j] <= square_hh[j][HH_W-1:0];
+      end
+      for (j = 0; j < LANES; j = j + 1) begin
         sq_a_re_reg[j] <= snap_re_reg[j];
         sq_a_im_reg[j] <= snap_im_reg[j];
       end
-      if (sq_valid_reg) begin
-        sum_reg[j]      <= {1'b0, sq_re_reg[j]} + {1'b0, sq_im_reg[j]};
-        sum_a_re_reg[j] <= sq_a_re_reg[j];
-        sum_a_im_reg[j] <= sq_a_im_reg[j];
+    end
+    if (sq_valid_reg) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        low_reg[j]       <= low_sum[j][LL_W-1:0];
+        low_carry_reg[j] <= low_sum[j][LL_W+1:LL_W];
+        high_part_reg[j] <= high_sum[j];
+        low_a_re_reg[j]  <= sq_a_re_reg[j];
+        low_a_im_reg[j]  <= sq_a_im_reg[j];
       end
+    end
+    if (low_valid_reg) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        sum_reg[j] <= {high_part_reg[j] + {{(METRIC_HIGH_W - 2) {1'b0}}, low_carry_reg[j]},
+                       low_reg[j]};
+        sum_a_re_reg[j] <= low_a_re_reg[j];
+        sum_a_im_reg[j] <= low_a_im_reg[j];
+      end
+      odd_low_wins_reg <= (low_reg[1] > low_reg[0]);
     end
   end
 
@@ -285,7 +344,9 @@ module bss_sss_corr #(
   reg signed [ACC_W-1:0] pick_re_reg;
   reg signed [ACC_W-1:0] pick_im_reg;
   reg pick_odd_reg;
-  wire odd_wins = (sum_reg[1] > sum_reg[0]);
+  wire [METRIC_HIGH_W-1:0] sum_high_0 = sum_reg[0][METRIC_W-1:LL_W];
+  wire [METRIC_HIGH_W-1:0] sum_high_1 = sum_reg[1][METRIC_W-1:LL_W];
+  wire odd_wins = (sum_high_1 > sum_high_0) || ((sum_high_1 == sum_high_0) && odd_low_wins_reg);
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -305,22 +366,22 @@ module bss_sss_corr #(
   end
 
   // Running best, the lowest N1 of equal metrics
-  reg [NID1_W-1:0] pair_base_reg;
+  reg [NID1_W-2:0] pair_reg;
   reg [METRIC_W-1:0] best_metric_reg;
   reg signed [ACC_W-1:0] best_re_reg;
   reg signed [ACC_W-1:0] best_im_reg;
   reg [NID1_W-1:0] best_nid1_reg;
   reg best_valid_reg;
-  wire take = (pair_base_reg == {NID1_W{1'b0}}) || (pick_metric_reg > best_metric_reg);
+  wire take = (pair_reg == {(NID1_W - 1) {1'b0}}) || (pick_metric_reg > best_metric_reg);
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
-      pair_base_reg  <= {NID1_W{1'b0}};
+      pair_reg       <= {(NID1_W - 1) {1'b0}};
       best_valid_reg <= 1'b0;
     end else begin
-      best_valid_reg <= pick_valid_reg && (pair_base_reg == LAST_PAIR);
+      best_valid_reg <= pick_valid_reg && (pair_reg == LAST_PAIR[NID1_W-1:1]);
       if (pick_valid_reg) begin
-        pair_base_reg <= pair_base_reg + LANES;
+        pair_reg <= pair_reg + 1'b1;
       end
     end
   end
@@ -330,7 +391,7 @@ module bss_sss_corr #(
       best_metric_reg <= pick_metric_reg;
       best_re_reg     <= pick_re_reg;
       best_im_reg     <= pick_im_reg;
-      best_nid1_reg   <= {pair_base_reg[NID1_W-1:1], pick_odd_reg};
+      best_nid1_reg   <= {pair_reg, pick_odd_reg};
     end
   end
 

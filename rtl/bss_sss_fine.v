@@ -19,9 +19,11 @@ module bss_sss_fine (
 
   localparam ANG_W = `BSS_ANGLE_W;
   localparam FREQ_W = `BSS_FREQ_W;
-  localparam PROD_W = 32;
-  localparam signed [PROD_W-1:0] SCALE = `BSS_FINE_SCALE;
-  localparam signed [PROD_W-1:0] ROUND = 32'sd32768;
+  // The scale is a multiple of four, so we multiply by a quarter of it and
+  // take the result two bits lower, which leaves no constant product bits.
+  localparam PROD_W = 30;
+  localparam signed [PROD_W-1:0] SCALE = `BSS_FINE_SCALE >> 2;
+  localparam signed [PROD_W-1:0] ROUND = 30'sd8192;
 
   reg                      fine_valid_reg;
   // The low half of the product only carries the rounding.
