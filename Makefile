@@ -368,7 +368,13 @@ ci-bss-lint:
 ci-bss-elab:
 	$(call check,elab_bss,elab-bss)
 
-ci-bss-test: test-bss
+# The SSB tests of test-bss, each top-level test as a target of its own, so
+# that they run side by side rather than one after another
+ci-bss-test: $(addprefix unit-,$(BSS_UNIT_TESTS)) \
+  $(foreach t,$(BSS_TOP_TESTS),bss-top-$(firstword $(subst :, ,$(t))))
+
+bss-top-%: $(BUILD)/vl/bss_top/Vtb
+	$(call run_test,bss_top_$*,$(BUILD)/vl/bss_top/Vtb,$(word 2,$(subst :, ,$(filter $*:%,$(BSS_TOP_TESTS)))))
 
 summary:
 	@cat $(RESULTS)/*.result 2>/dev/null | awk '\

@@ -31,6 +31,14 @@ UNIT_OF_FILE = [
     (r"bpd_seq", "bpd_seq"),
     (r"bpd_post", "bpd_post"),
     (r"bpd_regs", "bpd_regs"),
+    (r"bss_ingest|bss_ram_ring", "bss_ingest"),
+    (r"bss_pss", "bss_pss"),
+    (r"bss_peak|bss_cordic", "bss_peak"),
+    (r"bss_regs", "bss_regs"),
+    (r"bss_fft|bss_grid|bss_ram_grid", "bss_fft"),
+    (r"bss_sss|bss_ram_sss", "bss_sss"),
+    (r"bss_dmrs", "bss_dmrs"),
+    (r"bss_seq", "bss_seq"),
 ]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -218,11 +226,15 @@ def run_one(row, seed, timeout):
         result = prove_equivalent(row, work, target, timeout)
         shutil.rmtree(work, ignore_errors=True)
         return result
+    # The C++ is compiled without optimization. Most killed mutants stop at
+    # their first error within seconds, so the faster build saves more than the
+    # slower run costs. The compiler cache, if any, sees paths relative to the
+    # work folder, so mutants of one unit share the files they do not change.
     build = subprocess.run(
         ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint",
-         "-Wno-style", "-O1", "-j", "2", "-f", f"dv/tests/{unit}/files.f",
+         "-Wno-style", "-O1", "-j", "2", "-CFLAGS", "-O0", "-f", f"dv/tests/{unit}/files.f",
          "--top-module", f"tb_{unit}", "-Mdir", "obj", "-o", "Vtb"],
-        cwd=work, capture_output=True, text=True)
+        cwd=work, capture_output=True, text=True, env=dict(os.environ, CCACHE_BASEDIR=work))
     if build.returncode != 0:
         result = "no build"
     else:
@@ -238,13 +250,45 @@ def run_one(row, seed, timeout):
     return result
 
 
+def source_bytes(list_file):
+    """Bytes of source named by a file list, a measure of the build time."""
+    total = 0
+    with open(os.path.join(ROOT, list_file)) as handle:
+        for line in handle:
+            words = line.split()
+            if words[:1] == ["-f"]:
+                total += source_bytes(words[1])
+            elif words and os.path.isfile(os.path.join(ROOT, words[0])):
+                total += os.path.getsize(os.path.join(ROOT, words[0]))
+    return total
+
+
 def run(args):
     rows = read_table()
     chosen = [row for row in rows
               if (not args.units or row["test"].replace("unit_", "") in args.units) and
               (not args.ids or row["id"] in args.ids)]
+    results = os.path.join(ROOT, "build", "mutants", "results.txt")
+    if os.path.exists(results):
+        os.remove(results)
+    cache = os.environ.get("OBJCACHE", "").split()
+    if cache and shutil.which(cache[0]) is None:
+        print(f"mutants: {cache[0]} is not on PATH", file=sys.stderr)
+        return 1
+
+    # The proofs start first, as they take minutes. One mutant of each unit
+    # follows, then the rest, the largest unit ahead in both groups. The cache
+    # then holds the unchanged files of a unit before its other mutants build.
+    size = {row["test"]: source_bytes(f"dv/tests/{row['test'].replace('unit_', '')}/files.f")
+            for row in chosen}
+    first = {}
+    for row in chosen:
+        first.setdefault(row["test"], row["id"])
+    proof = ("equivalent", "not proved")
+    order = sorted(chosen, key=lambda row: (not row["result"].startswith(proof),
+                                            row["id"] != first[row["test"]], -size[row["test"]]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args.seed, args.timeout): row for row in chosen}
+        futures = {pool.submit(run_one, row, args.seed, args.timeout): row for row in order}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             row["result"] = future.result()
@@ -253,7 +297,7 @@ def run(args):
     if args.update:
         write_table(rows)
     os.makedirs(os.path.join(ROOT, "build", "mutants"), exist_ok=True)
-    with open(os.path.join(ROOT, "build", "mutants", "results.txt"), "w") as handle:
+    with open(results, "w") as handle:
         for row in chosen:
             # A row that no longer builds or whose line is gone leaves the table
             if row["result"] in ("no build", "line gone"):
