@@ -138,7 +138,7 @@ RESULTS := $(BUILD)/results
 
 .PHONY: all lint test test-py test-unit test-top test-sim elab synth ci clean summary mutants \
   lint-bpd test-bpd test-bpd-unit test-bpd-top test-bpd-py test-bpd-sim \
-  lint-bss test-bss test-bss-unit test-bss-top
+  lint-bss test-bss test-bss-unit test-bss-top test-bss-py
 
 all: lint test elab
 
@@ -230,7 +230,7 @@ test-bss-unit: $(addprefix unit-,$(BSS_UNIT_TESTS))
 test-bss-top: $(if $(strip $(BSS_TOP_TESTS)),$(BUILD)/vl/bss_top/Vtb)
 	$(foreach t,$(BSS_TOP_TESTS),$(call run_bss_top,$(t)))
 
-test-bss: test-bss-unit test-bss-top
+test-bss: test-bss-py test-bss-unit test-bss-top
 
 # PDCCH decoder retargeting loss over 1,000 occasions per run, outside CI
 .PHONY: bpd-retarget-full
@@ -274,6 +274,13 @@ test-bpd-py:
 	  echo "PASS py_pdcch_tx" | tee $(RESULTS)/py_pdcch_tx.result; \
 	else tail -n 20 $(RESULTS)/py_pdcch_tx.log; echo "FAIL py_pdcch_tx" | tee $(RESULTS)/py_pdcch_tx.result; fi
 
+# Python self test of the SSB transmit chain
+test-bss-py:
+	@mkdir -p $(RESULTS)
+	@if python3 dv/scripts/test_ssb_tx.py > $(RESULTS)/py_ssb_tx.log 2>&1; then \
+	  echo "PASS py_ssb_tx" | tee $(RESULTS)/py_ssb_tx.result; \
+	else tail -n 20 $(RESULTS)/py_ssb_tx.log; echo "FAIL py_ssb_tx" | tee $(RESULTS)/py_ssb_tx.result; fi
+
 # Python self test of the transmit chain and case files
 test-py:
 	@mkdir -p $(RESULTS)
@@ -307,7 +314,7 @@ endef
 # blocks run once each, from the coverage build with assertions on, so every
 # run counts both as a test and toward coverage.
 CI_CHECKS := ci-coverage ci-mutants ci-formal ci-lint ci-elab ci-py ci-sim \
-  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-sim ci-bss-lint ci-bss-elab ci-bss-test
+  ci-bpd-lint ci-bpd-elab ci-bpd-py ci-bpd-sim ci-bss-lint ci-bss-elab ci-bss-test ci-bss-py
 .PHONY: $(CI_CHECKS)
 
 # Every Verilator build of CI goes through the compiler cache. The cache is
@@ -367,6 +374,8 @@ ci-bss-lint:
 
 ci-bss-elab:
 	$(call check,elab_bss,elab-bss)
+
+ci-bss-py: test-bss-py
 
 # The SSB tests of test-bss, each top-level test as a target of its own, so
 # that they run side by side rather than one after another
