@@ -1,8 +1,8 @@
 // Vectoring CORDIC of the SSB synchronizer, shared by the peak picker and the SSS unit.
 // A request is taken every cycle, client A first, and its angle comes out
 // BSS_CORDIC_LAT cycles later with a_done or b_done. Two pipeline stages bring
-// the 40-bit vector down to 14 bits and into the right half plane, and seven
-// more stages run two micro-rotations each.
+// the 40-bit vector down to 14 bits and into the right half plane, and 14
+// more stages run one micro-rotation each.
 `include "bss_defs.vh"
 
 module bss_cordic (
@@ -28,7 +28,7 @@ module bss_cordic (
   localparam NORM_W = 14;
   localparam ROT_W = 18;
   localparam SHIFT_W = 5;
-  localparam ROT_STAGES = STEPS / 2;
+  localparam ROT_STAGES = STEPS;
   // Request to done, read by the bound checker and the testbenches
   /* verilator lint_off UNUSEDPARAM */
   localparam BSS_CORDIC_LAT = 3 + ROT_STAGES;
@@ -163,10 +163,7 @@ module bss_cordic (
     end
   end
 
-  // Two micro-rotations per stage
-  reg signed [ROT_W-1:0] mid_x[0:ROT_STAGES-1];
-  reg signed [ROT_W-1:0] mid_y[0:ROT_STAGES-1];
-  reg [ANGLE_W-1:0] mid_z[0:ROT_STAGES-1];
+  // One micro-rotation per stage
   reg signed [ROT_W-1:0] next_x[0:ROT_STAGES-1];
   reg signed [ROT_W-1:0] next_y[0:ROT_STAGES-1];
   reg [ANGLE_W-1:0] next_z[0:ROT_STAGES-1];
@@ -174,22 +171,13 @@ module bss_cordic (
   always @(*) begin
     for (rotate_stage = 0; rotate_stage < ROT_STAGES; rotate_stage = rotate_stage + 1) begin
       if (!rot_y_reg[rotate_stage][ROT_W-1]) begin
-        mid_x[rotate_stage] = rot_x_reg[rotate_stage] + (rot_y_reg[rotate_stage] >>> (2 * rotate_stage));
-        mid_y[rotate_stage] = rot_y_reg[rotate_stage] - (rot_x_reg[rotate_stage] >>> (2 * rotate_stage));
-        mid_z[rotate_stage] = stage_z[rotate_stage] + atan_step(2 * rotate_stage);
+        next_x[rotate_stage] = rot_x_reg[rotate_stage] + (rot_y_reg[rotate_stage] >>> rotate_stage);
+        next_y[rotate_stage] = rot_y_reg[rotate_stage] - (rot_x_reg[rotate_stage] >>> rotate_stage);
+        next_z[rotate_stage] = stage_z[rotate_stage] + atan_step(rotate_stage);
       end else begin
-        mid_x[rotate_stage] = rot_x_reg[rotate_stage] - (rot_y_reg[rotate_stage] >>> (2 * rotate_stage));
-        mid_y[rotate_stage] = rot_y_reg[rotate_stage] + (rot_x_reg[rotate_stage] >>> (2 * rotate_stage));
-        mid_z[rotate_stage] = stage_z[rotate_stage] - atan_step(2 * rotate_stage);
-      end
-      if (!mid_y[rotate_stage][ROT_W-1]) begin
-        next_x[rotate_stage] = mid_x[rotate_stage] + (mid_y[rotate_stage] >>> (2 * rotate_stage + 1));
-        next_y[rotate_stage] = mid_y[rotate_stage] - (mid_x[rotate_stage] >>> (2 * rotate_stage + 1));
-        next_z[rotate_stage] = mid_z[rotate_stage] + atan_step(2 * rotate_stage + 1);
-      end else begin
-        next_x[rotate_stage] = mid_x[rotate_stage] - (mid_y[rotate_stage] >>> (2 * rotate_stage + 1));
-        next_y[rotate_stage] = mid_y[rotate_stage] + (mid_x[rotate_stage] >>> (2 * rotate_stage + 1));
-        next_z[rotate_stage] = mid_z[rotate_stage] - atan_step(2 * rotate_stage + 1);
+        next_x[rotate_stage] = rot_x_reg[rotate_stage] - (rot_y_reg[rotate_stage] >>> rotate_stage);
+        next_y[rotate_stage] = rot_y_reg[rotate_stage] + (rot_x_reg[rotate_stage] >>> rotate_stage);
+        next_z[rotate_stage] = stage_z[rotate_stage] - atan_step(rotate_stage);
       end
     end
   end

@@ -47,6 +47,9 @@ module bss_fft_read #(
   localparam integer SYMBOLS = `BSS_NUM_SYM;
   localparam [1:0] LAST_SYM = SYMBOLS[1:0] - 2'd1;
   localparam SYM_COUNT_W = 10;
+  localparam SPAN_LOW_W = 12;
+  localparam [SPAN_LOW_W-1:0] SAFE_LOW = SAFE[SPAN_LOW_W-1:0];
+  localparam [SPAN_LOW_W-1:0] HELD_LOW = 1;
 
   reg [      IDX_W-1:0] wstart_reg;
   reg [      ADV_W-1:0] advance_reg;
@@ -59,11 +62,10 @@ module bss_fft_read #(
   reg [   OFFSET_W-1:0] hi_reg;
   reg [   OFFSET_W-1:0] run_end_reg;
 
-  // Pending word as sample indices
+  // Pending word, low bits of its first sample index
   reg                   pend_valid_reg;
   reg                   pend_pair_reg;
-  reg [      IDX_W-1:0] sample_lo_reg;
-  reg [      IDX_W-1:0] sample_hi_reg;
+  reg [ SPAN_LOW_W-1:0] sample_lo_reg;
 
   // Word buffer
   reg [     WORD_W-1:0] word_reg         [0:DEPTH-1];
@@ -180,17 +182,79 @@ module bss_fft_read #(
       run_end_reg    <= next_run_end;
     end
     if (load) begin
-      sample_lo_reg <= wstart_reg + {{(IDX_W - OFFSET_W) {1'b0}}, lo_reg};
-      sample_hi_reg <= wstart_reg + {{(IDX_W - OFFSET_W) {1'b0}}, hi_reg};
+      sample_lo_reg <= wstart_reg[SPAN_LOW_W-1:0] + {{(SPAN_LOW_W - OFFSET_W) {1'b0}}, lo_reg};
       pend_pair_reg <= (hi_reg != lo_reg);
     end
   end
 
   // Ring checks
-  wire [IDX_W-1:0] stored_ahead = ring_count - sample_hi_reg;
-  wire [IDX_W-1:0] sample_age = sample_count - sample_lo_reg;
-  wire held = !stored_ahead[IDX_W-1] && (stored_ahead != {IDX_W{1'b0}});
-  wire too_old = !sample_age[IDX_W-1] && (sample_age >= SAFE);
+  // The distances to the ring count and the sample count would put two 32-bit
+  // subtractions on the request path. Instead we keep each distance less one,
+  // against the count of the previous cycle, and add the count's step of this
+  // cycle (at most 2 for the ring, 1 for the samples) in the test below.
+  // A load only selects between two registered distances. Both are built
+  // every cycle, one from the word just loaded and one carried on, so the
+  // late load signal never reaches an adder.
+  reg                   count_low_q_reg;
+  reg  [           1:0] ring_low_q_reg;
+  reg  [     IDX_W-1:0] count_base_reg;
+  reg  [     IDX_W-1:0] ring_base_reg;
+  reg                   loaded_reg;
+  reg  [     IDX_W-1:0] age_new_reg;
+  reg  [     IDX_W-1:0] age_kept_reg;
+  reg  [     IDX_W-1:0] ahead_new_reg;
+  reg  [     IDX_W-1:0] ahead_kept_reg;
+
+  wire                  count_step = sample_count[0] ^ count_low_q_reg;
+  wire [           1:0] ring_step = ring_count[1:0] - ring_low_q_reg;
+  wire [     IDX_W-1:0] count_step_ext = {{(IDX_W - 1) {1'b0}}, count_step};
+  wire [     IDX_W-1:0] ring_step_ext = {{(IDX_W - 2) {1'b0}}, ring_step};
+  wire [     IDX_W-1:0] window_base = start ? job_wstart : wstart_reg;
+  wire [     IDX_W-1:0] lo_less = ~{{(IDX_W - OFFSET_W) {1'b0}}, lo_reg};
+  wire [     IDX_W-1:0] hi_less = ~{{(IDX_W - OFFSET_W) {1'b0}}, hi_reg};
+  wire [     IDX_W-1:0] age_less = loaded_reg ? age_new_reg : age_kept_reg;
+  wire [     IDX_W-1:0] ahead_less = loaded_reg ? ahead_new_reg : ahead_kept_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_reg <= 1'b0;
+    end else begin
+      loaded_reg <= load;
+    end
+    count_low_q_reg <= sample_count[0];
+    ring_low_q_reg  <= ring_count[1:0];
+    count_base_reg  <= sample_count - window_base;
+    ring_base_reg   <= ring_count - window_base;
+    age_new_reg     <= count_base_reg + lo_less + count_step_ext;
+    age_kept_reg    <= age_less + count_step_ext;
+    ahead_new_reg   <= ring_base_reg + hi_less + ring_step_ext;
+    ahead_kept_reg  <= ahead_less + ring_step_ext;
+  end
+
+  // True when base + step + 1 lies in [limit, 2^31). Only the low 12 bits are
+  // added, and the high part is checked for its carry with reduction flags.
+  function in_span;
+    input [IDX_W-1:0] base;
+    input [1:0] step;
+    input [SPAN_LOW_W-1:0] limit;
+    reg [SPAN_LOW_W:0] low_sum;
+    reg high_zero;
+    reg high_sign;
+    begin
+      low_sum = {1'b0, base[SPAN_LOW_W-1:0]} + {{(SPAN_LOW_W - 1) {1'b0}}, step} + 1'b1;
+      if (low_sum[SPAN_LOW_W]) begin
+        high_zero = &base[IDX_W-1:SPAN_LOW_W];
+        high_sign = base[IDX_W-1] ^ (&base[IDX_W-2:SPAN_LOW_W]);
+      end else begin
+        high_zero = ~|base[IDX_W-1:SPAN_LOW_W];
+        high_sign = base[IDX_W-1];
+      end
+      in_span = !high_sign && (!high_zero || low_sum[SPAN_LOW_W-1:0] >= limit);
+    end
+  endfunction
+
+  wire held = in_span(ahead_less, ring_step, HELD_LOW);
+  wire too_old = in_span(age_less, {1'b0, count_step}, SAFE_LOW);
   wire room = (alloc_count_reg != DEPTH[COUNT_W-1:0]);
 
   // No read goes out in the cycle of a segment change nor in the next one,

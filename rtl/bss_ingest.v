@@ -80,6 +80,14 @@ module bss_ingest (
   localparam signed [ACC_W-1:0] TAP_INNER = `BSS_HB_TAP4;
   localparam signed [ACC_W-1:0] TAP_CENTRE = `BSS_HB_TAP5;
   localparam signed [ACC_W-1:0] ROUND = 1 << (SHIFT - 1);
+  // The outer tap (2) and the centre tap (512) leave their products' low bits
+  // at zero, so those bits are not registered. Both widths follow the taps.
+  localparam OUTER_ZERO_W = 1;
+  localparam CENTRE_ZERO_W = 9;
+  localparam OUTER_PROD_W = ACC_W - OUTER_ZERO_W;
+  localparam CENTRE_PROD_W = ACC_W - CENTRE_ZERO_W;
+  localparam signed [OUTER_PROD_W-1:0] TAP_OUTER_HIGH = TAP_OUTER[ACC_W-1:OUTER_ZERO_W];
+  localparam signed [CENTRE_PROD_W-1:0] TAP_CENTRE_HIGH = TAP_CENTRE[ACC_W-1:CENTRE_ZERO_W];
   localparam signed [Y_W-1:0] Y_MAX = {1'b0, {(Y_W - 1) {1'b1}}};
   localparam signed [Y_W-1:0] Y_MIN = {1'b1, {(Y_W - 1) {1'b0}}};
 
@@ -232,17 +240,17 @@ module bss_ingest (
       reg signed [IQ_W:0] middle_sum_reg;
       reg signed [IQ_W:0] inner_sum_reg;
       reg signed [IQ_W-1:0] centre_reg;
-      reg signed [ACC_W-1:0] outer_prod_reg;
+      reg signed [OUTER_PROD_W-1:0] outer_prod_reg;
       reg signed [ACC_W-1:0] middle_prod_reg;
       reg signed [ACC_W-1:0] inner_prod_reg;
-      reg signed [ACC_W-1:0] centre_prod_reg;
+      reg signed [CENTRE_PROD_W-1:0] centre_prod_reg;
       reg signed [Y_W-1:0] y_reg;
       integer tap;
 
       // The bits below the rounding point go in the shift.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ACC_W-1:0] acc = outer_prod_reg + middle_prod_reg + inner_prod_reg
-          + centre_prod_reg + ROUND;
+      wire signed [ACC_W-1:0] acc = {outer_prod_reg, {OUTER_ZERO_W{1'b0}}} + middle_prod_reg
+          + inner_prod_reg + {centre_prod_reg, {CENTRE_ZERO_W{1'b0}}} + ROUND;
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [OUT_W-1:0] shifted = acc[ACC_W-1:SHIFT];
       wire in_range = (shifted[OUT_W-1:Y_W-1] == {(OUT_W - Y_W + 1) {1'b0}})
@@ -268,11 +276,13 @@ module bss_ingest (
 
         // Products by constants, left to synthesis as shift-adds
         if (sum_valid_reg) begin
-          outer_prod_reg <= {{(ACC_W - IQ_W - 1) {outer_sum_reg[IQ_W]}}, outer_sum_reg} * TAP_OUTER;
+          outer_prod_reg <= {{(OUTER_PROD_W - IQ_W - 1) {outer_sum_reg[IQ_W]}}, outer_sum_reg}
+              * TAP_OUTER_HIGH;
           middle_prod_reg <= {{(ACC_W - IQ_W - 1) {middle_sum_reg[IQ_W]}}, middle_sum_reg}
               * TAP_MIDDLE;
           inner_prod_reg <= {{(ACC_W - IQ_W - 1) {inner_sum_reg[IQ_W]}}, inner_sum_reg} * TAP_INNER;
-          centre_prod_reg <= {{(ACC_W - IQ_W) {centre_reg[IQ_W-1]}}, centre_reg} * TAP_CENTRE;
+          centre_prod_reg <= {{(CENTRE_PROD_W - IQ_W) {centre_reg[IQ_W-1]}}, centre_reg}
+              * TAP_CENTRE_HIGH;
         end
 
         // Round, shift and saturate

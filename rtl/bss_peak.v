@@ -78,8 +78,8 @@ module bss_peak (
   localparam INFO_W = 2 + IDX_W + 2 * CMETRIC_W + SNAP_W + TAG_W + 1;
   localparam INFO_TIMING_MSB = INFO_W - 3;
   localparam INFO_ADVANCE_MSB = TAG_W + SNAP_W - LMAX_W;
-  localparam FIFO_DEPTH = 8;
-  localparam FIFO_PTR_W = 3;
+  localparam FIFO_DEPTH = 16;
+  localparam FIFO_PTR_W = 4;
 
   integer part_index;
   integer square_index;

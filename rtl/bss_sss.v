@@ -39,6 +39,12 @@ module bss_sss (
   localparam HS_W = H_W + 3;
   localparam PROD_W = Y_W + HS_W;
   localparam DOT_W = PROD_W + 1;
+  localparam HS_LOW_W = 10;
+  localparam HS_HIGH_W = HS_W - HS_LOW_W;
+  localparam LOW_PROD_W = Y_W + HS_LOW_W + 1;
+  localparam HIGH_PROD_W = Y_W + HS_HIGH_W;
+  localparam LOW_DOT_W = LOW_PROD_W + 1;
+  localparam HIGH_DOT_W = HIGH_PROD_W + 1;
   localparam Z_W = `BSS_SSS_Z_W;
   localparam Z_SHIFT = `BSS_SSS_Z_SHIFT;
   localparam ACC_W = 23;
@@ -303,23 +309,38 @@ module bss_sss (
   reg signed [HS_W-1:0] hs_im_reg;
   reg z1_valid_reg;
   reg z1_last_reg;
-  reg signed [PROD_W-1:0] prod_rr_reg;
-  reg signed [PROD_W-1:0] prod_ii_reg;
-  reg signed [PROD_W-1:0] prod_ir_reg;
-  reg signed [PROD_W-1:0] prod_ri_reg;
+  reg signed [LOW_PROD_W-1:0] prod_rr_low_reg;
+  reg signed [LOW_PROD_W-1:0] prod_ii_low_reg;
+  reg signed [LOW_PROD_W-1:0] prod_ir_low_reg;
+  reg signed [LOW_PROD_W-1:0] prod_ri_low_reg;
+  reg signed [HIGH_PROD_W-1:0] prod_rr_high_reg;
+  reg signed [HIGH_PROD_W-1:0] prod_ii_high_reg;
+  reg signed [HIGH_PROD_W-1:0] prod_ir_high_reg;
+  reg signed [HIGH_PROD_W-1:0] prod_ri_high_reg;
   reg z2_valid_reg;
   reg z2_last_reg;
-  reg signed [DOT_W-1:0] dot_re_reg;
-  reg signed [DOT_W-1:0] dot_im_reg;
+  reg signed [LOW_DOT_W-1:0] dot_re_low_reg;
+  reg signed [LOW_DOT_W-1:0] dot_im_low_reg;
+  reg signed [HIGH_DOT_W-1:0] dot_re_high_reg;
+  reg signed [HIGH_DOT_W-1:0] dot_im_high_reg;
   reg z3_valid_reg;
   reg z3_last_reg;
   reg signed [Z_W-1:0] z_re_reg;
   reg signed [Z_W-1:0] z_im_reg;
   wire z_take = sum_take_reg && !sum_coh_reg;
-  wire signed [DOT_W-1:0] rr_wide = {prod_rr_reg[PROD_W-1], prod_rr_reg};
-  wire signed [DOT_W-1:0] ii_wide = {prod_ii_reg[PROD_W-1], prod_ii_reg};
-  wire signed [DOT_W-1:0] ir_wide = {prod_ir_reg[PROD_W-1], prod_ir_reg};
-  wire signed [DOT_W-1:0] ri_wide = {prod_ri_reg[PROD_W-1], prod_ri_reg};
+
+  // The products are split at bit 10 of hs, with an unsigned low part, and
+  // the two halves of each sum meet only in front of the saturation.
+  wire signed [HS_LOW_W:0] hs_re_low = {1'b0, hs_re_reg[HS_LOW_W-1:0]};
+  wire signed [HS_LOW_W:0] hs_im_low = {1'b0, hs_im_reg[HS_LOW_W-1:0]};
+  wire signed [HS_HIGH_W-1:0] hs_re_high = hs_re_reg[HS_W-1:HS_LOW_W];
+  wire signed [HS_HIGH_W-1:0] hs_im_high = hs_im_reg[HS_W-1:HS_LOW_W];
+  wire signed [DOT_W-1:0] dot_re =
+      {{(DOT_W - HIGH_DOT_W - HS_LOW_W) {dot_re_high_reg[HIGH_DOT_W-1]}}, dot_re_high_reg,
+        {HS_LOW_W{1'b0}}} + {{(DOT_W - LOW_DOT_W) {dot_re_low_reg[LOW_DOT_W-1]}}, dot_re_low_reg};
+  wire signed [DOT_W-1:0] dot_im =
+      {{(DOT_W - HIGH_DOT_W - HS_LOW_W) {dot_im_high_reg[HIGH_DOT_W-1]}}, dot_im_high_reg,
+        {HS_LOW_W{1'b0}}} + {{(DOT_W - LOW_DOT_W) {dot_im_low_reg[LOW_DOT_W-1]}}, dot_im_low_reg};
 
   always @(posedge clk) begin
     if (!rst_n || abort || start) begin
@@ -355,18 +376,28 @@ module bss_sss (
       hs_im_reg <= win_sum_im;
     end
     if (z0_valid_reg) begin
-      prod_rr_reg <= y2_re_reg * hs_re_reg;
-      prod_ii_reg <= y2_im_reg * hs_im_reg;
-      prod_ir_reg <= y2_im_reg * hs_re_reg;
-      prod_ri_reg <= y2_re_reg * hs_im_reg;
+      prod_rr_low_reg  <= y2_re_reg * hs_re_low;
+      prod_ii_low_reg  <= y2_im_reg * hs_im_low;
+      prod_ir_low_reg  <= y2_im_reg * hs_re_low;
+      prod_ri_low_reg  <= y2_re_reg * hs_im_low;
+      prod_rr_high_reg <= y2_re_reg * hs_re_high;
+      prod_ii_high_reg <= y2_im_reg * hs_im_high;
+      prod_ir_high_reg <= y2_im_reg * hs_re_high;
+      prod_ri_high_reg <= y2_re_reg * hs_im_high;
     end
     if (z1_valid_reg) begin
-      dot_re_reg <= rr_wide + ii_wide;
-      dot_im_reg <= ir_wide - ri_wide;
+      dot_re_low_reg  <= {prod_rr_low_reg[LOW_PROD_W-1], prod_rr_low_reg}
+          + {prod_ii_low_reg[LOW_PROD_W-1], prod_ii_low_reg};
+      dot_im_low_reg  <= {prod_ir_low_reg[LOW_PROD_W-1], prod_ir_low_reg}
+          - {prod_ri_low_reg[LOW_PROD_W-1], prod_ri_low_reg};
+      dot_re_high_reg <= {prod_rr_high_reg[HIGH_PROD_W-1], prod_rr_high_reg}
+          + {prod_ii_high_reg[HIGH_PROD_W-1], prod_ii_high_reg};
+      dot_im_high_reg <= {prod_ir_high_reg[HIGH_PROD_W-1], prod_ir_high_reg}
+          - {prod_ri_high_reg[HIGH_PROD_W-1], prod_ri_high_reg};
     end
     if (z2_valid_reg) begin
-      z_re_reg <= saturate(dot_re_reg >>> Z_SHIFT);
-      z_im_reg <= saturate(dot_im_reg >>> Z_SHIFT);
+      z_re_reg <= saturate(dot_re >>> Z_SHIFT);
+      z_im_reg <= saturate(dot_im >>> Z_SHIFT);
     end
   end
 

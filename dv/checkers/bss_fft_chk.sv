@@ -23,8 +23,10 @@ module bss_fft_chk (
     input logic                        grid_wr_en,
     input logic                        grid_wr_half,
     input logic [`BSS_GRID_ADDR_W-1:0] grid_wr_addr,
-    input logic [      `BSS_IDX_W-1:0] read_lo,
-    input logic [      `BSS_IDX_W-1:0] read_hi,
+    input logic                        read_load,
+    input logic [      `BSS_IDX_W-1:0] read_wstart,
+    input logic [                10:0] read_lo_offset,
+    input logic [                10:0] read_hi_offset,
     input logic [                 2:0] read_inflight,
     input logic [                 2:0] read_alloc,
     input logic [                 2:0] read_ready
@@ -47,6 +49,17 @@ module bss_fft_chk (
     error_count++;
     $error("%m: %s", message);
   endfunction
+
+  // Sample indices of the pending word
+  logic [`BSS_IDX_W-1:0] read_lo;
+  logic [`BSS_IDX_W-1:0] read_hi;
+
+  always_ff @(posedge clk) begin
+    if (read_load) begin
+      read_lo <= read_wstart + `BSS_IDX_W'(read_lo_offset);
+      read_hi <= read_wstart + `BSS_IDX_W'(read_hi_offset);
+    end
+  end
 
   // Job bookkeeping
   logic open;
@@ -151,27 +164,29 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind bss_fft bss_fft_chk u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_valid    (job_valid),
-    .job_ready    (job_ready),
-    .job_data     (job_data),
-    .flush        (flush),
-    .done         (done),
-    .status       (status),
-    .ring_rd_req  (ring_rd_req),
-    .ring_rd_gnt  (ring_rd_gnt),
-    .ring_rd_valid(ring_rd_valid),
-    .ring_count   (ring_count),
-    .sample_count (sample_count),
-    .seg_change   (seg_change),
-    .seg_start    (seg_start),
-    .grid_wr_en   (grid_wr_en),
-    .grid_wr_half (grid_wr_half),
-    .grid_wr_addr (grid_wr_addr),
-    .read_lo      (u_read.sample_lo_reg),
-    .read_hi      (u_read.sample_hi_reg),
-    .read_inflight(u_read.inflight_reg),
-    .read_alloc   (u_read.alloc_count_reg),
-    .read_ready   (u_read.ready_count_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_valid     (job_valid),
+    .job_ready     (job_ready),
+    .job_data      (job_data),
+    .flush         (flush),
+    .done          (done),
+    .status        (status),
+    .ring_rd_req   (ring_rd_req),
+    .ring_rd_gnt   (ring_rd_gnt),
+    .ring_rd_valid (ring_rd_valid),
+    .ring_count    (ring_count),
+    .sample_count  (sample_count),
+    .seg_change    (seg_change),
+    .seg_start     (seg_start),
+    .grid_wr_en    (grid_wr_en),
+    .grid_wr_half  (grid_wr_half),
+    .grid_wr_addr  (grid_wr_addr),
+    .read_load     (u_read.load),
+    .read_wstart   (u_read.wstart_reg),
+    .read_lo_offset(u_read.lo_reg),
+    .read_hi_offset(u_read.hi_reg),
+    .read_inflight (u_read.inflight_reg),
+    .read_alloc    (u_read.alloc_count_reg),
+    .read_ready    (u_read.ready_count_reg)
 );

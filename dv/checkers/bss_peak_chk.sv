@@ -23,7 +23,7 @@ module bss_peak_chk (
 );
 
   localparam int DEPTH = `BSS_CAND_QUEUE_DEPTH;
-  localparam int WAIT_DEPTH = 8;
+  localparam int WAIT_DEPTH = 16;
 
   logic reset_seen;
   wire  armed = rst_n && reset_seen;
