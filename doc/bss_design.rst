@@ -343,31 +343,38 @@ Peak picker and CORDIC
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``bss_peak`` decides each lag's three searches two cycles after the lag.
-Reports go to one slot per sequence and from there, through an 8-entry wait
-buffer, to client A of the CORDIC, one a cycle. When the angle returns 10
-cycles later the candidate is built and enters the 16-entry queue or is
-dropped. A lag at cycle t gives its first candidate at t + 15 and the second
-and third of the same lag at t + 16 and t + 17. Segment changes mark the
+Reports go to one slot per sequence and from there, through a 16-entry
+wait buffer, to client A of the CORDIC, one a cycle. When the angle returns
+17 cycles later the candidate is built and enters the 16-entry queue or is
+dropped. A lag at cycle t gives its first candidate at t + 22 and the second
+and third of the same lag at t + 23 and t + 24. The window compares take the
+11 low bits of the index difference and check the high part against a value
+registered a cycle earlier. Segment changes mark the
 queued candidates, those waiting for the CORDIC and those in it.
 
 ``bss_cordic`` normalizes its 40-bit inputs, folds the left half plane and
-runs the 14 micro-rotations two a stage, with a fixed latency of 10 cycles and
-one request a cycle.
+runs the 14 micro-rotations one a stage, with a fixed latency of 17 cycles and
+one request a cycle. Two rotations a stage did not meet the clock, because the
+second one waits for the sign of the first.
 
 Job front end
 ~~~~~~~~~~~~~
 
 ``bss_fft`` computes the next ring word one cycle ahead, keeps four words in
-a buffer and unpacks one sample a cycle in the rotated window order with its
-offset from the window start. The NCO takes 5 cycles. The eight radix-2
-delay-feedback stages take two cycles each (butterfly, then the twiddle
-product and its sum). To keep the first stage's line at 128 × 32 bits, that
+a buffer and unpacks one sample a cycle. The age of the next read against
+the sample count, and its distance below the ring count, are kept one cycle
+ahead from registered copies of both counts, so no 32-bit subtract sits on
+the request path. It unpacks the samples in the rotated window order with its
+offset from the window start. The NCO takes 5 cycles. Stages 0 to 5 of the
+radix-2 delay-feedback FFT take three cycles each (butterfly, the four
+twiddle products, their sums), and stages 6 and 7, whose twiddles are only 1
+and −j, take two. To keep the first stage's line at 128 × 32 bits, that
 stage stores the 16-bit inputs and then its rounded sums and sends the
 differences on at once, so each symbol's second half-block leaves first and
 the bin writer undoes the order. After the last symbol the unit feeds zeros
-until every bin is written, so no later job is needed. A job takes 1,308
+until every bin is written, so no later job is needed. A job takes about 1,310
 cycles from acceptance to ``done`` with every sample in the ring and a ring
-write every four cycles.
+write every four cycles, so jobs follow each other about that far apart.
 
 Back end
 ~~~~~~~~
@@ -409,3 +416,42 @@ FFT of the next job, about 1,100 cycles. The record queue holds four records,
 so a flush sends at most 4 + 19 records (16 queued candidates, the one
 the sequencer holds, a job in the FFT and one in the back end), 46 beats,
 well inside the 128-cycle bound.
+
+Synthesis
+---------
+
+``make synth-bss`` synthesizes and times the whole ``bss_top`` with its SRAM
+macros at the slow corner (1.08 V, 125 °C) and 61.44 MHz, with the
+constraints of ``syn/bss_top.sdc``. The first run on the units as written
+gave 344,031 cells and a worst setup slack of −2.31 ns: synthesis built the
+wide accumulators, the threshold products and the 32-bit window compares as
+ripple chains. Three rounds split them into stages (accumulators in halves
+with a registered carry, products in partial products summed a cycle later,
+window compares on 11 low bits with the high part registered, the ring read
+distances kept a cycle ahead, one CORDIC rotation a stage). The last run
+gave:
+
+=====================  ==================================================
+Figure                 Value
+=====================  ==================================================
+Cells                  356,590
+Registers              45,978
+Area                   6.05 mm² (standard cells and the five macros)
+Worst setup slack      +0.19 ns, ``u_peak.x1_c1_reg`` to
+                       ``u_peak.prod_ri_reg`` (a C1 × C2 partial product
+                       of the coarse offset)
+Total negative slack   0
+=====================  ==================================================
+
+Synthesis holds 160 register bits at a constant. They are kept on purpose:
+the low bits of the CORDIC angle registers, fixed by the angle table whatever
+the rotation signs; the twiddle registers of FFT stages 4 to 7, which share
+the stage module and its table with the other stages; the top exponent bit of
+the compressed metrics, which the record layout reserves and narrower
+metrics never set; the reserved bits of beat 0 in the record queue, which
+stores whole beats; and the reserved bits of the active CFG word, which
+CFG_ACT reads back whole. Bits that were constant by design (a CORDIC angle
+start that is only 0 or π, unused normalizer padding, threshold bounds wider
+than needed, an always-even counter, a slot field equal to the slot index,
+and the zero product bits of the half-band taps 512 and 2) were removed.
+
