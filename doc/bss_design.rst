@@ -436,7 +436,7 @@ Figure                 Value
 =====================  ==================================================
 Cells                  356,590
 Registers              45,978
-Area                   6.05 mm² (standard cells and the five macros)
+Area                   6.05 mm² (standard cells and the four SRAM macros)
 Worst setup slack      +0.19 ns, ``u_peak.x1_c1_reg`` to
                        ``u_peak.prod_ri_reg`` (a C1 × C2 partial product
                        of the coarse offset)
