@@ -198,6 +198,7 @@ package bss_tb_pkg;
     virtual bss_sample_if vif;
     int sent = 0;
     longint last_cycle_sent;
+    bit abort = 0;
 
     function new(virtual bss_sample_if sample_vif);
       vif = sample_vif;
@@ -214,12 +215,13 @@ package bss_tb_pkg;
     task send(bss_stream s, int rate, int first = 0, int last = -1);
       if (last < 0) last = s.size() - 1;
       @(vif.drv_cb);
-      for (int n = first; n <= last; n++) begin
+      for (int n = first; n <= last && !abort; n++) begin
         vif.drv_cb.tvalid <= 1'b1;
         vif.drv_cb.tdata <= {16'(s.q_part[n]), 16'(s.i_part[n])};
         vif.drv_cb.tuser <= 4'(s.tuser[n]);
         @(vif.drv_cb);
-        while (vif.drv_cb.tready !== 1'b1) @(vif.drv_cb);
+        while (vif.drv_cb.tready !== 1'b1 && !abort) @(vif.drv_cb);
+        if (abort) break;
         sent++;
         if (rate > 1) begin
           vif.drv_cb.tvalid <= 1'b0;
@@ -356,6 +358,16 @@ package bss_tb_pkg;
                      status_name(status), nid, ibar, timing, coarse, fine, number, gen, tag);
   endfunction
 
+  // One flush as the ledger follows it
+  typedef struct {
+    longint cycle;
+    longint count;
+    int snapshot[$];
+    int kept;
+    bit seen_flushed;
+    longint last_flushed;
+  } bss_flush_t;
+
   // Register file, model and ledger of every candidate
   class bss_scoreboard;
     bss_model model;
@@ -377,20 +389,44 @@ package bss_tb_pkg;
     // Counters as the ledger has them
     longint cnt_samples, cnt_records, cnt_drop, cnt_rate_err, cnt_segments;
     longint cnt_status[8];
+    longint sample_time;
     int last_tag = -1;
+
+    // Record counts and interrupt bits land in the cycle after the last beat
+    int due_status[$];
 
     // Ledger: model candidates not yet matched to a record
     int pending[$];
+    int dropped[$];
+    int cand_base = 0;
     int next_cand = 0;
     bss_seen_t seen[$];
+    longint accept_cycle[$];
     bit [127:0] beat0_hold;
     bit have_beat0 = 0;
     longint flush_counts[$];
     longint flush_cycles[$];
+    bss_flush_t flushes[$];
     longint cycle;
+    bit in_reset = 0;
+    int resets = 0;
+
+    // Checks at every edge
+    bit exact_reads = 1;
+    int irq_slack = 2;
+    bit drop_exact = 0;
+    longint irq_change_cycle = 0;
+    bit [7:0] irq_last = 0;
+    int cand_latency = 64;
+    int record_queue = `BSS_REC_QUEUE_DEPTH;
+    int rate_window = 8;
+    bit [8:0] acc_history = 0;
+    longint cand_read_cycle[2];
+    bit [31:0] cand_read_value[2];
 
     function new();
       model = new();
+      void'($value$plusargs("cand_latency=%d", cand_latency));
       reset();
     endfunction
 
@@ -409,15 +445,24 @@ package bss_tb_pkg;
       reason = 0;
       irq_status = 0;
       irq_enable = 0;
+      irq_last = 0;
       clear_counters();
       cnt_samples = 0;
+      sample_time = 0;
+      due_status.delete();
       pending.delete();
+      dropped.delete();
+      cand_base = 0;
       seen.delete();
+      accept_cycle.delete();
       next_cand = 0;
       have_beat0 = 0;
       last_tag = -1;
+      acc_history = 0;
       flush_counts.delete();
       flush_cycles.delete();
+      flushes.delete();
+      commit_cycle = -1000;
     endfunction
 
     function void clear_counters();
@@ -440,38 +485,137 @@ package bss_tb_pkg;
       return cfg_from_regs(active_cfg, active_t_pss, active_t_sss, active_t_dmrs, gen);
     endfunction
 
+    // FLUSH_DONE follows the last FLUSHED record, so its set cycle is open for a while
+    function bit [7:0] loose_bits();
+      bit [7:0] m = 0;
+      if (!drop_exact) m[`BSS_IRQ_DROP] = 1;
+      if (flush_cycles.size() > 0 && cycle - flush_cycles[flush_cycles.size() - 1] <= `BSS_FLUSH_BOUND + 32)
+        m[`BSS_IRQ_FLUSH_DONE] = 1;
+      return m;
+    endfunction
+
     function void on_edge(bss_edge e, bit rst_n);
       cycle = e.cycle;
       if (!rst_n) begin
-        if (cnt_samples != 0 || seen.size() != 0 || gen != 0 || irq_status != 0) reset();
+        if (!in_reset) begin
+          resets++;
+          reset();
+        end
+        in_reset = 1;
         return;
       end
+      in_reset = 0;
+
+      // What the port shows was settled by the edges before this one
+      check_irq(e);
+      if (e.apb && !e.pwrite) check_read(e);
+
+      // Clear and W1C before the sets of the same cycle
+      if (e.apb && e.pwrite) on_apb_early(e);
+      while (due_status.size() > 0) count_record(due_status.pop_front());
 
       // Samples take the generation before a commit in the same cycle
+      acc_history = {acc_history[7:0], e.s_acc};
       if (e.s_stall) begin
         cnt_rate_err++;
         irq_status[`BSS_IRQ_RATE_ERR] = 1;
+        // The FIFO drains a sample every two cycles, so filling it takes three in the last eight
+        if ($countones(acc_history[8:1]) < 3)
+          fail($sformatf("s_axis_tready low with only %0d samples accepted in the 8 cycles before",
+                         $countones(acc_history[8:1])));
       end
       if (e.s_acc) begin
         int tag = int'(e.s_user);
         if (last_tag >= 0 && tag != last_tag) cnt_segments++;
         last_tag = tag;
         cnt_samples++;
+        sample_time++;
+        accept_cycle.push_back(e.cycle);
         model.add_sample(int'($signed(e.s_data[15:0])), int'($signed(e.s_data[31:16])), tag,
                          active());
         while (next_cand < model.cands.size()) pending.push_back(next_cand++);
       end
 
-      if (e.apb) on_apb(e);
+      if (e.apb && e.pwrite) on_apb(e);
       if (e.m_beat) on_beat(e);
+    endfunction
+
+    // irq against IRQ_STATUS AND IRQ_ENABLE as the ledger has them
+    function void check_irq(bss_edge e);
+      bit [7:0] loose = loose_bits();
+      bit [7:0] v = irq_status & irq_enable;
+      bit low = |(v & ~loose);
+      bit high = |((irq_status | loose) & irq_enable);
+      if (v != irq_last) irq_change_cycle = cycle;
+      irq_last = v;
+      if ((e.irq < low || e.irq > high) && cycle - irq_change_cycle >= irq_slack)
+        fail($sformatf("irq %b, ledger IRQ_STATUS %02h IRQ_ENABLE %02h", e.irq, irq_status,
+                       irq_enable));
+    endfunction
+
+    function void expect_read(bss_edge e, string name, bit [31:0] want, bit [31:0] mask = '1);
+      if ((e.prdata & mask) != (want & mask))
+        fail($sformatf("%s read %08h, ledger %08h (mask %08h)", name, e.prdata, want, mask));
+    endfunction
+
+    // Registers whose every change the ledger times exactly
+    function void check_read(bss_edge e);
+      bit [11:0] addr = {e.paddr[11:2], 2'b00};
+      bit [31:0] st = 0;
+      if (addr == `BSS_REG_CNT_CAND) begin
+        cand_read_cycle[0] = cand_read_cycle[1];
+        cand_read_value[0] = cand_read_value[1];
+        cand_read_cycle[1] = e.cycle;
+        cand_read_value[1] = e.prdata;
+      end
+      if (!exact_reads) return;
+      st[`BSS_STAT_GEN] = 4'(gen);
+      st[`BSS_STAT_REFUSED] = refused;
+      st[`BSS_STAT_REASON] = 2'(reason);
+      case (addr)
+        `BSS_REG_IRQ_STATUS: begin
+          bit [7:0] loose = loose_bits();
+          expect_read(e, "IRQ_STATUS", {24'h0, irq_status}, ~{24'h0, loose});
+          if (e.irq !== |(e.prdata[7:0] & irq_enable))
+            fail($sformatf("irq %b at a read of IRQ_STATUS %02h with IRQ_ENABLE %02h", e.irq,
+                           e.prdata[7:0], irq_enable));
+        end
+        `BSS_REG_IRQ_ENABLE: expect_read(e, "IRQ_ENABLE", {24'h0, irq_enable});
+        `BSS_REG_STATUS: expect_read(e, "STATUS", st, 32'h0000_007F);
+        `BSS_REG_CFG: expect_read(e, "CFG", shadow_cfg);
+        `BSS_REG_T_PSS: expect_read(e, "T_PSS", shadow_t_pss);
+        `BSS_REG_T_SSS: expect_read(e, "T_SSS", shadow_t_sss);
+        `BSS_REG_T_DMRS: expect_read(e, "T_DMRS", shadow_t_dmrs);
+        `BSS_REG_CFG_ACT: expect_read(e, "CFG_ACT", active_cfg);
+        `BSS_REG_T_PSS_ACT: expect_read(e, "T_PSS_ACT", active_t_pss);
+        `BSS_REG_T_SSS_ACT: expect_read(e, "T_SSS_ACT", active_t_sss);
+        `BSS_REG_T_DMRS_ACT: expect_read(e, "T_DMRS_ACT", active_t_dmrs);
+        `BSS_REG_CNT_SAMPLES: expect_read(e, "CNT_SAMPLES", 32'(cnt_samples));
+        `BSS_REG_TIME_LO: expect_read(e, "TIME_LO", 32'(sample_time));
+        `BSS_REG_CNT_RATE_ERR: expect_read(e, "CNT_RATE_ERR", 32'(cnt_rate_err));
+        `BSS_REG_CNT_SEGMENTS: expect_read(e, "CNT_SEGMENTS", 32'(cnt_segments));
+        default:
+        if (addr >= `BSS_REG_CNT_DETECTED && addr <= `BSS_REG_CNT_FLUSHED) begin
+          int s = int'(addr - `BSS_REG_CNT_DETECTED) / 4 + 1;
+          expect_read(e, $sformatf("CNT_%s", status_name(s)), 32'(cnt_status[s]));
+        end
+      endcase
+    endfunction
+
+    function void on_apb_early(bss_edge e);
+      bit [11:0] addr = {e.paddr[11:2], 2'b00};
+      bit [31:0] mask = {{8{e.pstrb[3]}}, {8{e.pstrb[2]}}, {8{e.pstrb[1]}}, {8{e.pstrb[0]}}};
+      if (addr == `BSS_REG_IRQ_STATUS) irq_status &= ~(e.pwdata[7:0] & mask[7:0]);
+      if (addr == `BSS_REG_CMD && e.pwdata[`BSS_CMD_CLEAR] && mask[`BSS_CMD_CLEAR]) begin
+        clear_counters();
+        cand_base = model.cands.size();
+      end
     endfunction
 
     function void on_apb(bss_edge e);
       bit [11:0] addr = {e.paddr[11:2], 2'b00};
       bit [31:0] mask = {{8{e.pstrb[3]}}, {8{e.pstrb[2]}}, {8{e.pstrb[1]}}, {8{e.pstrb[0]}}};
-      if (!e.pwrite) return;
       case (addr)
-        `BSS_REG_IRQ_STATUS: irq_status &= ~(e.pwdata[7:0] & mask[7:0]);
         `BSS_REG_IRQ_ENABLE: irq_enable = (irq_enable & ~mask[7:0]) | (e.pwdata[7:0] & mask[7:0]);
         `BSS_REG_CFG: shadow_cfg = (shadow_cfg & ~mask) | (e.pwdata & mask & 32'h001F_3F77);
         `BSS_REG_T_PSS: shadow_t_pss = (shadow_t_pss & ~mask) | (e.pwdata & mask & 32'hFFFF);
@@ -479,12 +623,19 @@ package bss_tb_pkg;
         `BSS_REG_T_DMRS: shadow_t_dmrs = (shadow_t_dmrs & ~mask) | (e.pwdata & mask & 32'hFFFF);
         `BSS_REG_CMD: begin
           bit [31:0] cmd = e.pwdata & mask;
-          if (cmd[`BSS_CMD_CLEAR]) clear_counters();
           if (cmd[`BSS_CMD_COMMIT]) commit();
           if (cmd[`BSS_CMD_FLUSH]) begin
+            bss_flush_t f;
             irq_status[`BSS_IRQ_FLUSH_DONE] = 1;
             flush_counts.push_back(model.count());
             flush_cycles.push_back(e.cycle);
+            f.cycle = e.cycle;
+            f.count = model.count();
+            f.snapshot = pending;
+            f.kept = 0;
+            f.seen_flushed = 0;
+            f.last_flushed = -1;
+            flushes.push_back(f);
           end
         end
         default: ;
@@ -513,6 +664,15 @@ package bss_tb_pkg;
       gen = (gen + 1) & 15;
     endfunction
 
+    function void count_record(int status);
+      cnt_records++;
+      if (status >= 1 && status <= 6) cnt_status[status]++;
+      irq_status[`BSS_IRQ_RECORD] = 1;
+      if (status == 1) irq_status[`BSS_IRQ_DETECTED] = 1;
+      if (status == 4) irq_status[`BSS_IRQ_OVERRUN] = 1;
+      if (status == 5) irq_status[`BSS_IRQ_TRUNCATED] = 1;
+    endfunction
+
     function void on_beat(bss_edge e);
       bss_rec_t r;
       if (!have_beat0) begin
@@ -529,6 +689,42 @@ package bss_tb_pkg;
       on_record(r, e.cycle);
     endfunction
 
+    // Cycles between the report lag's sample and a given cycle
+    function longint since_report(bss_cand_t c, longint at);
+      if (c.report < 0 || c.report >= accept_cycle.size()) return -1;
+      return at - accept_cycle[c.report];
+    endfunction
+
+    // A flush ends every candidate of its snapshot but those already in the record queue
+    function void flush_rule(int cand, int status, longint at);
+      bss_cand_t c = model.cands[cand];
+      bit in_any = 0;
+      foreach (flushes[f]) begin
+        bit member = 0;
+        foreach (flushes[f].snapshot[i]) if (flushes[f].snapshot[i] == cand) member = 1;
+        if (!member) continue;
+        in_any = 1;
+        if (status == `BSS_ST_FLUSHED) begin
+          flushes[f].seen_flushed = 1;
+          flushes[f].last_flushed = at;
+        end else if (since_report(c, flushes[f].cycle) >= 0 &&
+                     since_report(c, flushes[f].cycle) < cand_latency) begin
+          // Reported so shortly before the write that it may have entered later
+        end else if (flushes[f].seen_flushed) begin
+          fail($sformatf("candidate %0d (N_ID2 %0d timing %0d) ends %s after a FLUSHED record of the flush at cycle %0d",
+                         cand, c.nid2, c.timing, status_name(status), flushes[f].cycle));
+        end else begin
+          flushes[f].kept++;
+          if (flushes[f].kept > record_queue)
+            fail($sformatf("candidate %0d ends %s, the %0d-th record past the flush at cycle %0d, more than the record queue holds",
+                           cand, status_name(status), flushes[f].kept, flushes[f].cycle));
+        end
+      end
+      if (status == `BSS_ST_FLUSHED && !in_any)
+        fail($sformatf("candidate %0d (N_ID2 %0d timing %0d) FLUSHED though reported after every flush",
+                       cand, c.nid2, c.timing));
+    endfunction
+
     // Match a record to its candidate and compare every bit
     function void on_record(bss_rec_t r, longint at);
       int status = int'(r.beat0[`BSS_REC_STATUS]);
@@ -536,16 +732,12 @@ package bss_tb_pkg;
       bss_seen_t s;
       bss_cand_t c;
       bss_rec_t want;
+      int number = seen.size();
       s.cycle = at;
       s.sample_count = model.count();
       s.rec = r;
       s.cand = -1;
-      cnt_records++;
-      if (status >= 1 && status <= 6) cnt_status[status]++;
-      irq_status[`BSS_IRQ_RECORD] = 1;
-      if (status == 1) irq_status[`BSS_IRQ_DETECTED] = 1;
-      if (status == 4) irq_status[`BSS_IRQ_OVERRUN] = 1;
-      if (status == 5) irq_status[`BSS_IRQ_TRUNCATED] = 1;
+      due_status.push_back(status);
       if (!quiet) $display("  record %0d: %s, %0d samples in", seen.size(), rec_text(r), model.count());
 
       foreach (pending[i]) begin
@@ -566,6 +758,7 @@ package bss_tb_pkg;
         int keep[$];
         for (int i = 0; i < found; i++) begin
           cnt_drop++;
+          dropped.push_back(pending[i]);
           irq_status[`BSS_IRQ_DROP] = 1;
           if (!quiet) $display("  candidate %0d (N_ID2 %0d timing %0d) dropped", pending[i],
                                model.cands[pending[i]].nid2, model.cands[pending[i]].timing);
@@ -576,6 +769,7 @@ package bss_tb_pkg;
       end
       c = model.cands[s.cand];
       seen.push_back(s);
+      flush_rule(s.cand, status, at);
       if (!check_records) return;
 
       // Timing-dependent endings by the ledger rules
@@ -584,18 +778,18 @@ package bss_tb_pkg;
         foreach (flush_counts[f]) if (c.report < flush_counts[f]) allowed = 1;
         if (!allowed) fail($sformatf("FLUSHED record for a candidate reported after every flush: %s",
                                      rec_text(r)));
-        want = short_record(c, int'(cnt_records - 1), status);
+        want = short_record(c, number, status);
       end else if (status == `BSS_ST_OVERRUN && !c.trunc) begin
         if (model.count() - model.wstart(c) < `BSS_RING_SAFE)
           fail($sformatf("OVERRUN record while the sample time was only %0d past the window start",
                          model.count() - model.wstart(c)));
-        want = short_record(c, int'(cnt_records - 1), status);
+        want = short_record(c, number, status);
       end else begin
         if (!model.complete(c)) begin
           fail($sformatf("record %s before the last sample of its job arrived", rec_text(r)));
           return;
         end
-        want = pack_record(c, int'(cnt_records - 1), model.run_job(c));
+        want = pack_record(c, number, model.run_job(c));
       end
       if (want != r) begin
         fail($sformatf("record differs from the model\n  seen  %032h %032h\n  model %032h %032h\n  seen  %s\n  model %s",
@@ -613,6 +807,23 @@ package bss_tb_pkg;
     function int unmatched_complete();
       int n = 0;
       foreach (pending[i]) if (model.complete(model.cands[pending[i]])) n++;
+      return n;
+    endfunction
+
+    // CNT_CAND and CNT_DROP since the last clear
+    function longint accepted_since_clear();
+      longint n = 0;
+      foreach (seen[i]) if (seen[i].cand >= cand_base) n++;
+      foreach (pending[i])
+        if (pending[i] >= cand_base && !model.complete(model.cands[pending[i]])) n++;
+      return n;
+    endfunction
+
+    function longint dropped_since_clear();
+      longint n = 0;
+      foreach (dropped[i]) if (dropped[i] >= cand_base) n++;
+      foreach (pending[i])
+        if (pending[i] >= cand_base && model.complete(model.cands[pending[i]])) n++;
       return n;
     endfunction
   endclass

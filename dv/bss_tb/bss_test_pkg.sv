@@ -140,8 +140,8 @@ package bss_test_pkg;
     // Counters, irq and status against the ledger
     task finish();
       bit [31:0] v, st, en;
-      longint drops = sb.cnt_drop + sb.unmatched_complete();
-      longint accepted = sb.cnt_records + sb.waiting();
+      longint drops = sb.dropped_since_clear();
+      longint accepted = sb.accepted_since_clear();
       cycles(8);
       apb.read(`BSS_REG_CNT_SAMPLES, v);
       check(v == 32'(sb.cnt_samples), $sformatf("CNT_SAMPLES %0d, ledger %0d", v, sb.cnt_samples));
@@ -161,12 +161,13 @@ package bss_test_pkg;
       check(v == 32'(sb.cnt_segments), $sformatf("CNT_SEGMENTS %0d, ledger %0d", v,
                                                  sb.cnt_segments));
       apb.read(`BSS_REG_TIME_LO, v);
-      check(v == 32'(sb.cnt_samples), $sformatf("TIME_LO %0d, ledger %0d", v, sb.cnt_samples));
+      check(v == 32'(sb.sample_time), $sformatf("TIME_LO %0d, ledger %0d", v, sb.sample_time));
       apb.read(`BSS_REG_STATUS, v);
       check(v[`BSS_STAT_GEN] == 4'(sb.gen), $sformatf("STATUS generation %0d, ledger %0d",
                                                       v[`BSS_STAT_GEN], sb.gen));
-      check(int'(v[`BSS_STAT_CAND_LEVEL]) == sb.waiting() ||
-            int'(v[`BSS_STAT_CAND_LEVEL]) + 1 == sb.waiting(),
+      // The sequencer can hold one candidate while the FFT runs the job of another
+      check(int'(v[`BSS_STAT_CAND_LEVEL]) <= sb.waiting() &&
+            int'(v[`BSS_STAT_CAND_LEVEL]) + 2 >= sb.waiting(),
             $sformatf("STATUS %0d candidates queued, %0d waiting for samples",
                       v[`BSS_STAT_CAND_LEVEL], sb.waiting()));
       foreach (sb.pending[i]) begin
@@ -176,7 +177,7 @@ package bss_test_pkg;
                  sb.model.complete(c) ? "" : ", samples still missing");
       end
       $display("  STATUS %08h at the end", v);
-      if (drops > 0) sb.irq_status[`BSS_IRQ_DROP] = 1;
+      if (drops > 0 && !sb.drop_exact) sb.irq_status[`BSS_IRQ_DROP] = 1;
       apb.read(`BSS_REG_IRQ_STATUS, st);
       apb.read(`BSS_REG_IRQ_ENABLE, en);
       check(st[7:0] == sb.irq_status, $sformatf("IRQ_STATUS %02h, ledger %02h", st[7:0],
@@ -225,6 +226,29 @@ package bss_test_pkg;
         "commands": test_commands();
         "recommit": test_recommit();
         "tail": test_tail();
+        "seg_ssb": test_seg_ssb();
+        "seg_window": test_seg_window();
+        "seg_close": test_seg_close();
+        "seg_read": test_seg_read();
+        "retune": test_retune();
+        "flush_full": test_flush_full(0);
+        "flush_twice": test_flush_full(1);
+        "flush_wait": test_flush_wait();
+        "flush_edge": test_flush_edge();
+        "overload": test_overload();
+        "rate_burst": test_rate_burst();
+        "cfg_fields": test_cfg_fields();
+        "cfg_refused": test_cfg_refused();
+        "cfg_search": test_cfg_search();
+        "cfg_enqueue": test_cfg_enqueue();
+        "cfg_disable": test_cfg_disable();
+        "extreme_zero": test_extreme(0);
+        "extreme_lsb": test_extreme(1);
+        "extreme_fullscale": test_extreme(2);
+        "clear": test_clear();
+        "irq": test_irq();
+        "reset_phases": test_reset_phases();
+        "reset_early": test_reset_early();
         default: $fatal(1, "unknown test %s", name);
       endcase
       if (name != "model") begin
@@ -232,8 +256,8 @@ package bss_test_pkg;
         finish();
       end
       cycles(4);
-      check(samples.sent == sb.cnt_samples, $sformatf("%0d samples sent, %0d accepted", samples.sent,
-                                                   sb.cnt_samples));
+      check(samples.sent == sb.sample_time, $sformatf("%0d samples sent, %0d accepted", samples.sent,
+                                                   sb.sample_time));
       if (failures() == 0) $display("TEST PASSED");
       else $fatal(1, "%0d failures\nTEST FAILED", failures());
     endtask
@@ -897,6 +921,993 @@ package bss_test_pkg;
                           rate);
       end
       check(hung == 0, $sformatf("%0d of %0d single SSBs without a record", hung, tails));
+    endtask
+    // Background sending
+    bit sending = 0;
+
+    task send_background(bss_stream s, int rate);
+      sending = 1;
+      fork
+        begin
+          samples.send(s, rate);
+          sending = 0;
+        end
+      join_none
+    endtask
+
+    task wait_sent();
+      while (sending) cycles(1);
+    endtask
+
+    function int next_tag(int tag);
+      return (tag + 1 + rng.range(0, 13)) % 16;
+    endfunction
+
+    // Retag every sample from index first of the stream on
+    function void retag(bss_stream s, int first, int tag);
+      for (int n = first; n < s.size(); n++) s.tuser[n] = tag;
+    endfunction
+
+    // Record of the candidate with this timing and N_ID2, or -1
+    function int record_of(longint timing, int nid2 = -1);
+      foreach (sb.seen[i]) begin
+        bss_rec_t r = sb.seen[i].rec;
+        if (r.beat0[`BSS_REC_TIMING] == 32'(timing) &&
+            (nid2 < 0 || int'(r.beat0[`BSS_REC_NID2]) == nid2))
+          return i;
+      end
+      return -1;
+    endfunction
+
+    function int status_of(int i);
+      return int'(sb.seen[i].rec.beat0[`BSS_REC_STATUS]);
+    endfunction
+
+    // The candidate of a cell, with its status checked
+    function void expect_ending(bss_cell c, int want, string what);
+      int i = record_of(c.index, c.nid % 3);
+      if (i < 0) begin
+        check(0, $sformatf("%s: no record for cell %s", what, c.text()));
+        return;
+      end
+      check(status_of(i) == want, $sformatf("%s: cell %s ends %s, want %s", what, c.text(),
+                                             status_name(status_of(i)), status_name(want)));
+    endfunction
+
+    // No record from a lag whose correlator window holds a segment start
+    function void expect_untested(longint cut, string what);
+      foreach (sb.seen[i]) begin
+        longint lag = longint'(sb.seen[i].rec.beat0[`BSS_REC_TIMING]) + 259;
+        check(!(lag >= cut && lag < cut + 264),
+              $sformatf("%s: record from lag %0d, %0d lags after the change", what, lag, lag - cut));
+      end
+    endfunction
+
+    // Every candidate whose window crosses a segment start ends TRUNCATED, the others do not
+    function void expect_truncation();
+      foreach (sb.seen[i]) begin
+        bss_cand_t c;
+        longint w;
+        bit crosses = 0;
+        int st = status_of(i);
+        if (sb.seen[i].cand < 0) continue;
+        c = sb.model.cands[sb.seen[i].cand];
+        w = sb.model.wstart(c);
+        foreach (sb.model.seg_starts[k])
+          if (sb.model.seg_starts[k] > w && sb.model.seg_starts[k] <= w + 1077 &&
+              sb.model.seg_starts[k] > c.report)
+            crosses = 1;
+        if (st == `BSS_ST_FLUSHED || st == `BSS_ST_OVERRUN) continue;
+        check(crosses == (st == `BSS_ST_TRUNCATED),
+              $sformatf("candidate timing %0d, window %0d to %0d, %s a segment start, ends %s",
+                        c.timing, w, w + 1077, crosses ? "crosses" : "does not cross",
+                        status_name(st)));
+      end
+    endfunction
+
+    function void expect_none_lost();
+      check(sb.dropped.size() == 0, $sformatf("%0d candidates dropped", sb.dropped.size()));
+      check(sb.pending.size() == 0, $sformatf("%0d candidates without a record", sb.pending.size()));
+    endfunction
+
+    // Change inside an SSB, then an SSB of the new segment
+    task test_seg_ssb();
+      bss_setup_t st = setup_default();
+      int tag = 0;
+      configure(st);
+      for (int r = 0; r < 6; r++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        int cut = 400 + ((r == 0) ? 259 + st.window + 1 : (r == 1) ? 1077 - st.advance : rng.range(300, 1060));
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), cut + 300, -0.05, 900.0));
+        s = build(cells, cut + 300 + 1400, 30.0, tag);
+        tag = next_tag(tag);
+        retag(s, cut, tag);
+        $display("seg_ssb %0d: change %0d samples after the first PSS sample", r, cut - 400);
+        samples.send(s, 2);
+        drain();
+        expect_ending(cells[0], `BSS_ST_TRUNCATED, "change inside the SSB");
+        expect_ending(cells[1], `BSS_ST_DETECTED, "SSB after the change");
+      end
+      expect_truncation();
+      expect_none_lost();
+    endtask
+
+    // Change inside the correlator window of a PSS
+    task test_seg_window();
+      bss_setup_t st = setup_default();
+      int tag = 3;
+      configure(st);
+      for (int r = 0; r < 6; r++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        longint base = sb.model.count();
+        int cut = 400 + ((r == 0) ? -4 : (r == 1) ? 259 : rng.range(-4, 259));
+        int later = cut + ((r < 3) ? 5 : rng.range(5, 200));
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), later + 1100, 0.1, 900.0));
+        s = build(cells, later + 1100 + 1400, 30.0, tag);
+        tag = next_tag(tag);
+        retag(s, cut, tag);
+        $display("seg_window %0d: change at lag %0d of the PSS, next SSB %0d after the change", r,
+                 cut - 400 - 259, later + 1100 - cut);
+        samples.send(s, 2);
+        drain();
+        expect_untested(cut + base, "change in the correlator window");
+        expect_ending(cells[1], `BSS_ST_DETECTED, "SSB of the new segment");
+      end
+
+      // The earliest tested lag, and a window reaching back into the old segment
+      for (int r = 0; r < 3; r++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        int cut = 500;
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), cut + 5 + r, 0.0, 900.0));
+        s = build(cells, cut + 1500, 30.0, tag);
+        tag = next_tag(tag);
+        retag(s, cut, tag);
+        samples.send(s, 2);
+        drain();
+        expect_ending(cells[0], `BSS_ST_DETECTED, "PSS at the first tested lag");
+      end
+      expect_truncation();
+      expect_none_lost();
+    endtask
+
+    // Two changes close together
+    task test_seg_close();
+      bss_setup_t st = setup_default();
+      int tag = 5;
+      configure(st);
+      for (int r = 0; r < 6; r++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        int first_cut = 400 + rng.range(300, 1000);
+        int gap = (r == 0) ? 1 : (r == 1) ? 264 : rng.range(2, 300);
+        int old_tag = tag;
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), first_cut + gap + 40, 0.0,
+                                  900.0));
+        s = build(cells, first_cut + gap + 40 + 1400, 30.0, tag);
+        tag = next_tag(tag);
+        retag(s, first_cut, tag);
+        tag = (r % 2) ? old_tag : next_tag(tag);
+        retag(s, first_cut + gap, tag);
+        $display("seg_close %0d: changes %0d samples apart", r, gap);
+        samples.send(s, 2);
+        drain();
+        expect_ending(cells[0], `BSS_ST_TRUNCATED, "SSB before two changes");
+        expect_ending(cells[1], `BSS_ST_DETECTED, "SSB after two changes");
+      end
+      expect_truncation();
+      expect_none_lost();
+    endtask
+
+    // Change while the job reads, including one sample either side of its last
+    task test_seg_read();
+      bss_setup_t st = setup_default();
+      int tag = 9;
+      int offsets[$] = '{1077, 1078, 1, 1079, 0};
+      configure(st);
+      for (int r = 0; r < 8; r++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        int offset = (r < offsets.size()) ? offsets[r] : rng.range(270, 1076);
+        int w = 400 - st.advance;
+        int cut = w + offset;
+        int rate = 8;
+        if (cut <= 400 + 259 + st.window) cut = 400 + 259 + st.window + 1 + rng.range(0, 40);
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        s = build(cells, w + 1078 + 400, 30.0, tag);
+        tag = next_tag(tag);
+        retag(s, cut, tag);
+        $display("seg_read %0d: change at sample %0d of the job's 1078", r, cut - w);
+        samples.send(s, rate);
+        drain();
+        expect_ending(cells[0], (cut - w <= 1077) ? `BSS_ST_TRUNCATED : `BSS_ST_DETECTED,
+                      $sformatf("change at sample %0d of the job", cut - w));
+      end
+      expect_truncation();
+      expect_none_lost();
+    endtask
+
+    // Retuning run, with SSBs inside the segments and across the changes
+    task test_retune();
+      bss_setup_t st = setup_default();
+      bss_cell whole[$];
+      int segments = 8, length = 4000, rate = 2, tag = 0;
+      real noise = 900.0 / $pow(10.0, 10.0 / 20.0);
+      if ($test$plusargs("long")) begin
+        segments = 200;
+        length = 38400;
+        rate = 8;
+        max_cycles = 64'd200_000_000;
+      end
+      void'($value$plusargs("segments=%d", segments));
+      void'($value$plusargs("segment_length=%d", length));
+      void'($value$plusargs("rate=%d", rate));
+      sb.quiet = $test$plusargs("long");
+      configure(st);
+      for (int k = 0; k < segments; k++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        int per = (length >= 8000) ? length / 4000 : 1;
+        for (int j = 0; j < per; j++) begin
+          int lo = 300 + j * (length / per), hi = (j + 1) * (length / per) - 1400;
+          cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), rng.range(lo, hi),
+                                    (rng.uniform() - 0.5) * 0.6, 900.0));
+        end
+        if (k < segments - 1)
+          cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7),
+                                    length - rng.range(280, 1000), 0.1, 900.0));
+        s = build(cells, length, noise, tag);
+        tag = next_tag(tag);
+        for (int j = 0; j < cells.size() - ((k < segments - 1) ? 1 : 0); j++)
+          whole.push_back(cells[j]);
+        samples.send(s, rate);
+        if (k % 20 == 19) $display("retune: %0d segments sent", k + 1);
+      end
+      drain();
+      expect_found(whole, 8);
+      expect_truncation();
+      expect_none_lost();
+      $display("retune: %0d segments of %0d samples, %0d SSBs inside, %0d records, %0d TRUNCATED",
+               segments, length, whole.size(), sb.seen.size(), sb.cnt_status[`BSS_ST_TRUNCATED]);
+    endtask
+
+    // Three N_ID2 at one timing every spacing samples. Overlapping SSBs need a low T_pss,
+    // which also passes noise, so a silent tail lets every job's samples arrive without
+    // adding candidates.
+    function bss_stream dense(int groups, int spacing, int extra, ref bss_cell cells[$]);
+      bss_stream s;
+      for (int g = 0; g < groups; g++)
+        for (int u = 0; u < 3; u++)
+          cells.push_back(make_cell(3 * rng.range(0, 335) + u, rng.range(0, 7), 400 + spacing * g,
+                                    (rng.uniform() - 0.5) * 0.4, 600.0));
+      s = build(cells, 400 + spacing * groups + 1300 + extra, 60.0);
+      for (int n = 0; n < 1600; n++) begin
+        s.i_part.push_back(0);
+        s.q_part.push_back(0);
+        s.tuser.push_back(s.tuser[s.tuser.size() - 1]);
+      end
+      return s;
+    endfunction
+
+    task wait_queue_level(int level, output bit [31:0] v);
+      do apb.read(`BSS_REG_STATUS, v); while (int'(v[`BSS_STAT_CAND_LEVEL]) < level && sending);
+    endtask
+
+    // Poll IRQ_STATUS after a flush for the first read showing FLUSH_DONE
+    task poll_flush_done(longint from, output longint seen_at);
+      bit [31:0] v;
+      seen_at = -1;
+      while (cycle - from < 600) begin
+        apb.read(`BSS_REG_IRQ_STATUS, v);
+        if (v[`BSS_IRQ_FLUSH_DONE]) begin
+          seen_at = cycle;
+          return;
+        end
+      end
+    endtask
+
+    function void report_flushes(longint done_at);
+      longint last = -1;
+      foreach (sb.flushes[f]) begin
+        longint bound = sb.flushes[f].last_flushed - sb.flushes[f].cycle;
+        $display("flush at cycle %0d: %0d candidates in its snapshot, %0d left from the record queue, last FLUSHED record %0d cycles after the write",
+                 sb.flushes[f].cycle, sb.flushes[f].snapshot.size(), sb.flushes[f].kept,
+                 sb.flushes[f].last_flushed < 0 ? -1 : bound);
+        if (sb.flushes[f].last_flushed >= 0)
+          check(bound <= `BSS_FLUSH_BOUND, $sformatf("last FLUSHED record %0d cycles after the write",
+                                                     bound));
+        if (sb.flushes[f].last_flushed > last) last = sb.flushes[f].last_flushed;
+      end
+      if (last >= 0) begin
+        $display("flush: FLUSH_DONE first read set %0d cycles after the last FLUSHED beat", done_at - last);
+        check(done_at > last, $sformatf("FLUSH_DONE read set %0d cycles after the last FLUSHED beat",
+                                            done_at - last));
+      end
+      check(done_at >= 0, "FLUSH_DONE never set");
+    endfunction
+
+    // Flush with a full candidate queue and the back end running, once or twice
+    task test_flush_full(bit twice);
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      bss_stream s;
+      bit [31:0] v;
+      longint at, done_at;
+      sink.stall_pct = 0;
+      apb.write(`BSS_REG_IRQ_STATUS, 32'hFF);
+      st.t_pss = 250;
+      configure(st);
+      s = dense(16, 140, 0, cells);
+      if (twice) sink.stall_pct = 100;
+      send_background(s, 2);
+      wait_queue_level(twice ? 10 : 16, v);
+
+      // Let records pile up in the record queue before the first flush
+      if (twice) while (sb.model.count() < 4800 && sending) cycles(16);
+      $display("flush: STATUS %08h, %0d candidates queued, job %s", v, v[`BSS_STAT_CAND_LEVEL],
+               v[`BSS_STAT_BUSY] ? "running" : "idle");
+      check(twice || v[`BSS_STAT_CAND_LEVEL] == 16, "candidate queue never full");
+      fork
+        begin
+          cycles(2);
+          sink.stall_pct = 0;
+        end
+      join_none
+      apb.write(`BSS_REG_CMD, 32'h2);
+      at = cycle;
+      if (twice) begin
+        cycles(rng.range(2, 40));
+        apb.read(`BSS_REG_STATUS, v);
+        check(v[`BSS_STAT_FLUSHING], "STATUS shows no flush in progress right after the write");
+        apb.write(`BSS_REG_CMD, 32'h2);
+      end
+      poll_flush_done(at, done_at);
+      wait_sent();
+      drain();
+      report_flushes(done_at);
+    endtask
+
+    // Cycles from the report lag's sample to the CNT_CAND step, to within one read
+    task measure_entry(output longint low, output longint high);
+      bss_cell cells[$];
+      bit [31:0] v, first;
+      int cands = sb.model.cands.size();
+      longint accepted;
+      cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+      send_background(build(cells, 1800, 30.0), 2);
+      while (sb.model.cands.size() == cands) cycles(1);
+      accepted = sb.accept_cycle[sb.model.cands[sb.model.cands.size() - 1].report];
+      apb.read(`BSS_REG_CNT_CAND, first);
+      do apb.read(`BSS_REG_CNT_CAND, v); while (v == first && cycle - accepted < 400);
+
+      // Read edges as the monitor saw them, the step lies between the last two
+      cycles(1);
+      low = sb.cand_read_cycle[0] - accepted;
+      high = sb.cand_read_cycle[1] - 1 - accepted;
+      wait_sent();
+      drain();
+      $display("candidate entry: CNT_CAND steps between %0d and %0d cycles after the report lag's sample",
+               low, high);
+    endtask
+
+    // Flush swept over the cycles around a candidate's entry into the queue
+    task test_flush_edge();
+      bss_setup_t st = setup_default();
+      longint low, high;
+      int boundary = -1000;
+      sink.stall_pct = 0;
+      configure(st);
+      measure_entry(low, high);
+      for (int d = int'(low) - 8; d <= int'(high) + 8; d++) begin
+        bss_cell cells[$];
+        int cands = sb.model.cands.size();
+        longint accepted, offset;
+        int i;
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        send_background(build(cells, 1800, 30.0), 2);
+        while (sb.model.cands.size() == cands) cycles(1);
+        accepted = sb.accept_cycle[sb.model.cands[sb.model.cands.size() - 1].report];
+        while (cycle < accepted + d - 2) cycles(1);
+        apb.write(`BSS_REG_CMD, 32'h2);
+
+        // The monitor can run after the driver at one edge, so the ledger is read a cycle later
+        cycles(1);
+        offset = sb.flush_cycles[sb.flush_cycles.size() - 1] - accepted;
+        wait_sent();
+        drain();
+        i = record_of(cells[0].index, cells[0].nid % 3);
+        if (i < 0) begin
+          check(0, "flush_edge: no record");
+          continue;
+        end
+        $display("flush_edge: write %0d cycles after the report lag's sample, record %s", offset,
+                 status_name(status_of(i)));
+        if (status_of(i) == `BSS_ST_FLUSHED) begin
+          if (boundary < -999) boundary = int'(offset);
+        end else
+          check(boundary < -999, $sformatf("candidate ran normally with the write %0d cycles after its report, though an earlier write at %0d flushed",
+                                            offset, boundary));
+        apb.write(`BSS_REG_IRQ_STATUS, 32'h80);
+      end
+      $display("flush_edge: the first write that flushed came %0d cycles after the report lag's sample, the candidate entered %0d to %0d cycles after it",
+               boundary, low, high);
+      check(boundary >= low && boundary <= high, "the first flushing write is not in the cycle the candidate entered");
+    endtask
+
+    // Flush while the only job waits for samples, then traffic resumes
+    task test_flush_wait();
+      bss_setup_t st = setup_default();
+      sink.stall_pct = 0;
+      configure(st);
+      for (int r = 0; r < 3; r++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        bit [31:0] v;
+        longint at, done_at;
+        int stop = 400 + 259 + st.window + rng.range(20, 600);
+        apb.write(`BSS_REG_IRQ_STATUS, 32'h80);
+        sb.flushes.delete();
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), stop + 500, 0.0, 900.0));
+        s = build(cells, stop + 500 + 1400, 30.0);
+        samples.send(s, 2, 0, stop);
+        cycles(rng.range(40, 400));
+        apb.read(`BSS_REG_STATUS, v);
+        $display("flush_wait %0d: stream stopped %0d samples after the PSS, STATUS %08h", r, stop - 400, v);
+        apb.write(`BSS_REG_CMD, 32'h2);
+        at = cycle;
+        poll_flush_done(at, done_at);
+        samples.send(s, 2, stop + 1);
+        drain();
+        report_flushes(done_at);
+        expect_ending(cells[0], `BSS_ST_FLUSHED, "job waiting for samples");
+        expect_ending(cells[1], `BSS_ST_DETECTED, "SSB after the flush");
+      end
+    endtask
+
+    // Records held until candidates drop and jobs overrun, then traffic resumes
+    task test_overload();
+      bss_setup_t st = setup_default();
+      bss_cell cells[$], later[$];
+      bss_stream s;
+      st.t_pss = 250;
+      configure(st);
+      s = dense(10, 300, 6000, cells);
+      sink.stall_pct = 100;
+      samples.send(s, 2);
+      cycles(rng.range(0, 2000));
+      sink.stall_pct = rng.chance(50) ? 0 : 20;
+      drain();
+      $display("overload: %0d candidates, %0d dropped, %0d OVERRUN", sb.model.cands.size(),
+               sb.dropped.size(), sb.cnt_status[`BSS_ST_OVERRUN]);
+      check(sb.dropped.size() + sb.unmatched_complete() > 0, "no candidate dropped");
+      check(sb.cnt_status[`BSS_ST_OVERRUN] > 0, "no job ended OVERRUN");
+      configure(setup_default());
+      for (int i = 0; i < 4; i++)
+        later.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400 + 1200 * i, 0.05, 900.0));
+      samples.send(build(later, 400 + 1200 * 4 + 1300, 30.0), 2);
+      drain();
+      expect_found(later, 8);
+    endtask
+
+    // Samples in bursts faster than one every two cycles
+    task test_rate_burst();
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      bss_stream s;
+      int n = 0;
+      for (int i = 0; i < 4; i++)
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400 + 1300 * i, 0.05, 900.0));
+      configure(st);
+      s = build(cells, 400 + 1300 * 4 + 1300, 30.0);
+      while (n < s.size()) begin
+        int len = rng.range(1, 300);
+        int rate = rng.chance(60) ? 1 : rng.range(2, 3);
+        int last = (n + len - 1 < s.size() - 1) ? n + len - 1 : s.size() - 1;
+        samples.send(s, rate, n, last);
+        n = last + 1;
+        if (rng.chance(30)) cycles(rng.range(1, 12));
+      end
+      drain();
+      check(sb.cnt_rate_err > 0, "no stalled cycle");
+      $display("rate_burst: %0d stalled cycles for %0d samples", sb.cnt_rate_err, sb.sample_time);
+      expect_found(cells, 8);
+    endtask
+
+    // One SSB under the configuration just committed
+    task one_ssb(bss_setup_t st, string what, int rate = 2);
+      bss_cell cells[$];
+      int seen_before = sb.seen.size(), cands = sb.model.cands.size();
+      cells.push_back(make_cell(3 * rng.range(0, 335) + rng.range(0, 2), rng.range(0, 7), 400, 0.05, 900.0));
+      samples.send(build(cells, 1800, 30.0), rate);
+      drain();
+      $display("%s: %0d candidates, %0d records", what, sb.model.cands.size() - cands, sb.seen.size() - seen_before);
+      for (int i = seen_before; i < sb.seen.size(); i++) begin
+        if (sb.seen[i].cand < cands) continue;
+        check(int'(sb.seen[i].rec.beat0[`BSS_REC_GEN]) == sb.gen,
+              $sformatf("%s: record of generation %0d, active %0d", what,
+                        sb.seen[i].rec.beat0[`BSS_REC_GEN], sb.gen));
+        $display("  %s", rec_text(sb.seen[i].rec));
+      end
+    endtask
+
+    task read_active();
+      bit [31:0] v;
+      apb.read(`BSS_REG_CFG_ACT, v);
+      apb.read(`BSS_REG_T_PSS_ACT, v);
+      apb.read(`BSS_REG_T_SSS_ACT, v);
+      apb.read(`BSS_REG_T_DMRS_ACT, v);
+      apb.read(`BSS_REG_STATUS, v);
+    endtask
+
+    // A commit on every field
+    task test_cfg_fields();
+      bss_setup_t st = setup_default();
+      string names[$] = '{"Lmax 4", "Lmax 64", "mask 0", "mask one", "W 2", "W 63", "advance 0",
+                          "advance 17", "T_pss 65535", "T_pss 600", "T_sss 65535", "T_sss 800",
+                          "T_dmrs 65535", "T_dmrs 18000", "enable off", "enable on", "Lmax 8"};
+      configure(st);
+      foreach (names[i]) begin
+        case (i)
+          0: st.lmax = 4;
+          1: st.lmax = 64;
+          2: st.mask = 0;
+          3: st.mask = 1 << rng.range(0, 2);
+          4: st.window = 2;
+          5: st.window = 63;
+          6: st.advance = 0;
+          7: st.advance = 17;
+          8: st.t_pss = 65535;
+          9: st.t_pss = 600;
+          10: st.t_sss = 65535;
+          11: st.t_sss = 800;
+          12: st.t_dmrs = 65535;
+          13: st.t_dmrs = 18000;
+          14: st.enable = 0;
+          15: st.enable = 1;
+          16: st.lmax = 8;
+        endcase
+        if (i == 4) st.mask = 7;
+        configure(st);
+        read_active();
+        one_ssb(st, names[i]);
+      end
+    endtask
+
+    // Refused commits leave the active copy, the generation and the records alone
+    task test_cfg_refused();
+      bss_setup_t st = setup_default();
+      bit [31:0] bad[$] = '{32'h0009_0876, 32'h0009_0072, 32'h0009_0172, 32'h0012_0873,
+                             32'h0012_0872, 32'h001F_0873, 32'h001F_0173, 32'h0013_0000};
+      st.lmax = 64;
+      st.advance = 4;
+      configure(st);
+      foreach (bad[i]) begin
+        bit [31:0] v;
+        bit [31:0] cfg = bad[i];
+        if (i >= 5) cfg[`BSS_CFGR_NID2_MASK] = 3'(rng.range(1, 7));
+        apb.write(`BSS_REG_CFG, cfg);
+        apb.write(`BSS_REG_T_PSS, 32'(rng.range(600, 1200)));
+        apb.write(`BSS_REG_CMD, 32'h1);
+        apb.read(`BSS_REG_STATUS, v);
+        $display("cfg_refused: CFG %08h, STATUS %08h", cfg, v);
+        read_active();
+        one_ssb(st, $sformatf("after refusing CFG %08h", cfg));
+        apb.write(`BSS_REG_IRQ_STATUS, 32'h40);
+      end
+      configure(st);
+      one_ssb(st, "after a good commit");
+    endtask
+
+    // A commit while the search of a PSS is open, one per PSS field
+    task test_cfg_search();
+      bss_setup_t base = setup_default();
+      configure(base);
+      for (int r = 0; r < 8; r++) begin
+        bss_setup_t st = base;
+        bss_cell cells[$];
+        bss_stream s;
+        int u;
+        longint peak;
+        bit was_open;
+        int cands;
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        u = cells[0].nid % 3;
+        case (r % 4)
+          0: st.enable = 0;
+          1: st.mask = 7 & ~(1 << u);
+          2: st.t_pss = base.t_pss + rng.range(1, 400);
+          3: st.window = base.window + rng.range(1, 10);
+        endcase
+        s = build(cells, 1800, 30.0);
+        peak = sb.model.count() + 400 + 259;
+        apb.write(`BSS_REG_CFG, {11'h0, 5'(st.advance), 2'b0, 6'(st.window), 1'b0, 3'(st.mask), 1'b0,
+                                 2'(lmax_code(st.lmax)), st.enable});
+        apb.write(`BSS_REG_T_PSS, 32'(st.t_pss));
+        cands = sb.model.cands.size();
+        send_background(s, 2);
+        while (!sb.model.open[u] && sb.model.count() < peak + base.window) cycles(1);
+        cycles(rng.range(0, 2 * base.window - 4));
+        was_open = sb.model.open[u];
+        apb.write(`BSS_REG_CMD, 32'h1);
+        $display("cfg_search %0d: %s committed at sample %0d, search %s", r,
+                 (r % 4 == 0) ? "enable off" : (r % 4 == 1) ? "mask bit off" :
+                 (r % 4 == 2) ? "higher T_pss" : "new W", sb.model.count(),
+                 was_open ? "open" : "closed");
+        check(was_open || sb.model.cands.size() > cands, "search neither open nor reported at the commit");
+        wait_sent();
+        cycles(40);
+        drain();
+        configure(base);
+      end
+    endtask
+
+    // A commit swept over the cycles around a candidate's entry into the queue
+    task test_cfg_enqueue();
+      bss_setup_t st = setup_default();
+      int span = 40;
+      longint low, high;
+      void'($value$plusargs("span=%d", span));
+      configure(st);
+      measure_entry(low, high);
+      for (int d = -4; d < span; d++) begin
+        bss_cell cells[$];
+        bss_stream s;
+        int cands;
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        s = build(cells, 1800, 30.0);
+        st.lmax = (st.lmax == 8) ? 64 : 8;
+        st.t_sss = (st.t_sss == 6554) ? 6000 : 6554;
+        apb.write(`BSS_REG_CFG, {11'h0, 5'(st.advance), 2'b0, 6'(st.window), 1'b0, 3'(st.mask), 1'b0,
+                                 2'(lmax_code(st.lmax)), st.enable});
+        apb.write(`BSS_REG_T_SSS, 32'(st.t_sss));
+        cands = sb.model.cands.size();
+        send_background(s, 2);
+        while (sb.model.cands.size() == cands && sending) cycles(1);
+        if (d >= 0) cycles(d);
+        else while (sb.model.count() < sb.model.cands[sb.model.cands.size() - 1].report + 1 + d) cycles(1);
+        apb.write(`BSS_REG_CMD, 32'h1);
+        wait_sent();
+        cycles(40);
+        drain();
+      end
+    endtask
+
+    // Disable with candidates queued, which still finish
+    task test_cfg_disable();
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      bss_stream s;
+      bit [31:0] v;
+      int cands;
+      sink.stall_pct = 10;
+      st.t_pss = 250;
+      configure(st);
+      s = dense(12, 200, 2000, cells);
+      send_background(s, 2);
+      wait_queue_level(4, v);
+      st.enable = 0;
+      apb.write(`BSS_REG_CFG, 32'h0009_0870);
+      apb.write(`BSS_REG_CMD, 32'h1);
+      cycles(1);
+      cands = sb.model.cands.size();
+      $display("cfg_disable: %0d queued at the disable, %0d candidates so far", v[`BSS_STAT_CAND_LEVEL], cands);
+      wait_sent();
+      drain();
+      check(sb.model.cands.size() == cands, $sformatf("%0d candidates after the disable",
+                                                          sb.model.cands.size() - cands));
+      foreach (sb.model.cands[i])
+        check(sb.model.cands[i].cfg.enable, "candidate under a disabled configuration");
+      expect_none_lost();
+      check(sb.cnt_status[`BSS_ST_FLUSHED] == 0, "FLUSHED records without a flush");
+    endtask
+
+    // Input extremes: all zero, LSB only, full scale
+    task test_extreme(int kind);
+      bss_setup_t st = setup_default();
+      bss_stream s = new();
+      int length = 30000;
+      void'($value$plusargs("samples=%d", length));
+      st.t_pss = (kind == 1) ? 400 : st.t_pss;
+      configure(st);
+      for (int n = 0; n < length; n++) begin
+        int i = 0, q = 0;
+        if (kind == 1) begin
+          i = rng.range(-1, 1);
+          q = rng.range(-1, 1);
+        end else if (kind == 2) begin
+          i = rng.chance(50) ? 32767 : -32768;
+          q = rng.chance(50) ? 32767 : -32768;
+        end
+        s.i_part.push_back(i);
+        s.q_part.push_back(q);
+        s.tuser.push_back((n / 9000) & 15);
+      end
+
+      // A full-scale SSB over the full-scale noise
+      if (kind == 2) begin
+        bss_cell cells[$];
+        bss_stream t;
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 60000.0));
+        t = build(cells, 1800, 0.0, 15);
+        for (int n = 0; n < t.size(); n++) begin
+          s.i_part.push_back(t.i_part[n]);
+          s.q_part.push_back(t.q_part[n]);
+          s.tuser.push_back(15);
+        end
+      end
+      begin
+        int rate = rng.chance(50) ? 2 : 4;
+        samples.send(s, rate, 0, length - 1);
+        last_record_cycle = cycle;
+        if (s.size() > length) samples.send(s, rate, length);
+      end
+      drain();
+      $display("extreme %0d: %0d candidates, %0d records", kind, sb.model.cands.size(), sb.seen.size());
+      if (kind == 0) check(sb.model.cands.size() == 0 && sb.seen.size() == 0, "candidates from zeros");
+      if (kind == 1) check(sb.cnt_status[`BSS_ST_DETECTED] == 0, "DETECTED from LSB noise");
+      check(sb.unmatched_complete() == 0, "candidates without records");
+    endtask
+
+    // Counter clears while samples and records flow
+    task test_clear();
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      bss_stream s;
+      int clears = 0;
+      sink.stall_pct = 0;
+      sb.drop_exact = 1;
+      for (int i = 0; i < 10; i++)
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400 + 900 * i, 0.05, 900.0));
+      configure(st);
+      s = build(cells, 400 + 900 * 10 + 1300, 30.0);
+      send_background(s, rng.chance(50) ? 2 : 3);
+      while (sending) begin
+        bit near = 0;
+        cycles(rng.range(200, 2500));
+        if (!sending) break;
+        foreach (sb.model.cands[i]) begin
+          longint since = sb.since_report(sb.model.cands[i], cycle);
+          if (since >= 0 && since < sb.cand_latency + 8) near = 1;
+        end
+        if (near) continue;
+        apb.write(`BSS_REG_CMD, (rng.chance(30) ? 32'h2 : 32'h0) | 32'h4);
+        clears++;
+        $display("clear %0d at cycle %0d, %0d samples, %0d records", clears, cycle, sb.sample_time,
+                 sb.seen.size());
+        for (int k = 0; k < 3; k++) begin
+          bit [31:0] v;
+          apb.read(`BSS_REG_CNT_SAMPLES, v);
+          apb.read(`BSS_REG_CNT_DETECTED, v);
+          apb.read(`BSS_REG_TIME_LO, v);
+        end
+      end
+      check(clears > 0, "no clear made");
+    endtask
+
+    // Every interrupt bit set, masked and cleared, with irq watched every cycle
+    task test_irq();
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      bss_stream s;
+      bit [31:0] v;
+      sb.irq_slack = 0;
+      sink.stall_pct = 0;
+      configure(st);
+      for (int step = 0; step < 6; step++) begin
+        apb.write(`BSS_REG_IRQ_ENABLE, rng.word() & 32'hFF);
+        case (step)
+          0: begin
+            apb.write(`BSS_REG_CFG, 32'h0009_0876);
+            apb.write(`BSS_REG_CMD, 32'h1);
+            apb.write(`BSS_REG_CFG, `BSS_RST_CFG | 32'h1);
+          end
+          1: begin
+            apb.write(`BSS_REG_CMD, 32'h2);
+            cycles(`BSS_FLUSH_BOUND + 40);
+          end
+          2: begin
+            bss_stream t = new();
+            for (int n = 0; n < 40; n++) begin
+              t.i_part.push_back(rng.range(-300, 300));
+              t.q_part.push_back(rng.range(-300, 300));
+              t.tuser.push_back(0);
+            end
+            samples.send(t, 1);
+          end
+          3: begin
+            cells.delete();
+            cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+            samples.send(build(cells, 1800, 30.0), 2);
+            drain();
+          end
+          4: begin
+            cells.delete();
+            cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+            s = build(cells, 1800, 30.0);
+            retag(s, 900, 7);
+            samples.send(s, 2);
+            drain();
+          end
+          5: begin
+            st.t_pss = 250;
+            configure(st);
+            cells.delete();
+            s = dense(8, 150, 5000, cells);
+            sink.stall_pct = 100;
+            samples.send(s, 2);
+            sink.stall_pct = 0;
+            drain();
+          end
+        endcase
+        apb.read(`BSS_REG_IRQ_STATUS, v);
+        $display("irq step %0d: IRQ_STATUS %02h, ledger %02h, IRQ_ENABLE %02h", step, v[7:0],
+                 sb.irq_status, sb.irq_enable);
+
+        // Masks and single-bit W1C
+        for (int b = 0; b < 8; b++) begin
+          apb.write(`BSS_REG_IRQ_ENABLE, 32'(1 << b));
+          apb.read(`BSS_REG_IRQ_STATUS, v);
+          if (step < 5 || b != `BSS_IRQ_DROP) apb.write(`BSS_REG_IRQ_ENABLE, rng.word() & 32'hFF);
+          if (rng.chance(40) && b != `BSS_IRQ_DROP) begin
+            apb.write(`BSS_REG_IRQ_STATUS, 32'(1 << b));
+            apb.read(`BSS_REG_IRQ_STATUS, v);
+          end
+        end
+      end
+
+      // DROP, whose set cycle the ledger only infers
+      sb.irq_status[`BSS_IRQ_DROP] = sb.dropped.size() + sb.unmatched_complete() > 0;
+      apb.read(`BSS_REG_IRQ_STATUS, v);
+      check(v[`BSS_IRQ_DROP] == sb.irq_status[`BSS_IRQ_DROP], $sformatf("DROP %b, %0d dropped",
+            v[`BSS_IRQ_DROP], sb.dropped.size() + sb.unmatched_complete()));
+      check(sb.cnt_status[`BSS_ST_OVERRUN] > 0 && sb.cnt_status[`BSS_ST_TRUNCATED] > 0 &&
+            sb.cnt_status[`BSS_ST_DETECTED] > 0, "an ending of the irq steps missing");
+      for (int b = 0; b < 8; b++) begin
+        apb.write(`BSS_REG_IRQ_ENABLE, 32'hFF);
+        apb.write(`BSS_REG_IRQ_STATUS, 32'(1 << b));
+        if (b == `BSS_IRQ_DROP) sb.irq_status[b] = 0;
+        apb.read(`BSS_REG_IRQ_STATUS, v);
+      end
+      check(v[7:0] == 0, $sformatf("IRQ_STATUS %02h after clearing every bit", v[7:0]));
+      sb.drop_exact = 1;
+      cycles(4);
+    endtask
+
+    // Reset with a sample and an APB access waiting for its first cycle
+    task reset_and_touch(int hold, bit write);
+      bit [31:0] data = rng.word();
+      samples.abort = 1;
+      sys_vif.drv_cb.rst_drive_n <= 1'b0;
+      wait_sent();
+      samples.abort = 0;
+
+      // A sample offered and registers written through reset must leave no trace
+      sample_vif.drv_cb.tvalid <= 1'b1;
+      sample_vif.drv_cb.tdata <= rng.word();
+      apb.write(`BSS_REG_T_DMRS, rng.word());
+      apb.write(`BSS_REG_IRQ_ENABLE, 32'hFF);
+      apb.write(`BSS_REG_CMD, 32'h7);
+      cycles(hold);
+      apb.lock.get();
+      apb_vif.drv_cb.psel <= 1'b1;
+      apb_vif.drv_cb.penable <= 1'b0;
+      apb_vif.drv_cb.pwrite <= write;
+      apb_vif.drv_cb.paddr <= write ? `BSS_REG_IRQ_ENABLE : `BSS_REG_ID;
+      apb_vif.drv_cb.pwdata <= write ? 32'hFF : 32'h0;
+      apb_vif.drv_cb.pstrb <= write ? 4'hF : 4'h0;
+      sample_vif.drv_cb.tvalid <= 1'b1;
+      sample_vif.drv_cb.tdata <= data;
+      sample_vif.drv_cb.tuser <= 4'(rng.range(0, 15));
+      @(apb_vif.drv_cb);
+      sys_vif.drv_cb.rst_drive_n <= 1'b1;
+      apb_vif.drv_cb.penable <= 1'b1;
+      @(apb_vif.drv_cb);
+      check(sample_vif.drv_cb.tready === 1'b1, "s_axis_tready low in the first cycle after reset");
+      check(apb_vif.drv_cb.pready === 1'b1 && apb_vif.drv_cb.pslverr === 1'b0 &&
+            (write || apb_vif.drv_cb.prdata == `BSS_ID_VALUE),
+            $sformatf("APB access in the first cycle after reset: pready %b pslverr %b prdata %08h",
+                      apb_vif.drv_cb.pready, apb_vif.drv_cb.pslverr, apb_vif.drv_cb.prdata));
+      sample_vif.drv_cb.tvalid <= 1'b0;
+      apb.idle();
+      apb.lock.put();
+      samples.sent = 1;
+      cycles(2);
+      check(sb.sample_time == 1, $sformatf("%0d samples accepted in the first cycle after reset",
+                                           sb.sample_time));
+      begin
+        bit [31:0] v;
+        apb.read(`BSS_REG_T_DMRS, v);
+        apb.read(`BSS_REG_CNT_RATE_ERR, v);
+        apb.read(`BSS_REG_STATUS, v);
+        apb.read(`BSS_REG_IRQ_STATUS, v);
+      end
+    endtask
+
+    // Reset in mid-traffic at each phase
+    task test_reset_phases();
+      string phases[4] = '{"samples streaming", "a job reading", "the back end working",
+                           "a record leaving under backpressure"};
+      for (int ph = 0; ph < 8; ph++) begin
+        bss_setup_t st = setup_default();
+        bss_cell cells[$];
+        bss_stream s;
+        bit [31:0] v;
+        int p = ph % 4;
+        int resets = sb.resets;
+        sink.stall_pct = (p == 3) ? 70 : 0;
+        apb.write(`BSS_REG_IRQ_ENABLE, rng.word() & 32'hFF);
+        configure(st);
+        for (int i = 0; i < 3; i++)
+          cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400 + 1200 * i, 0.05, 900.0));
+        s = build(cells, 400 + 1200 * 3 + 1300, 30.0);
+        send_background(s, (p == 1) ? 8 : 2);
+        case (p)
+          0: cycles(rng.range(100, 3000));
+          1: begin
+            bit reading = 0;
+            while (!reading && sending) begin
+              cycles(4);
+              foreach (sb.pending[i]) begin
+                bss_cand_t c = sb.model.cands[sb.pending[i]];
+                if (sb.model.count() > sb.model.wstart(c) + 200 && !sb.model.complete(c)) reading = 1;
+              end
+            end
+          end
+          2: begin
+            bit busy = 0;
+            while (!busy && sending) begin
+              apb.read(`BSS_REG_STATUS, v);
+              foreach (sb.pending[i])
+                if (sb.model.complete(sb.model.cands[sb.pending[i]]) && v[`BSS_STAT_BUSY]) busy = 1;
+            end
+            cycles(rng.range(0, 200));
+          end
+          3: begin
+            while (!(rec_vif.tvalid === 1'b1 && rec_vif.tready !== 1'b1) && cycle < max_cycles) cycles(1);
+          end
+        endcase
+        $display("reset %0d with %s, %0d samples in, %0d records", ph, phases[p], sb.sample_time,
+                 sb.seen.size());
+        reset_and_touch(rng.range(1, 6), ph % 2);
+        check(sb.resets == resets + 1, "ledger saw no reset");
+        sink.stall_pct = 0;
+        if (ph % 2) sb.irq_enable = 8'hFF;
+        configure(st);
+        cells.delete();
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+        samples.send(build(cells, 1800, 30.0), 2);
+        drain();
+        expect_found(cells, 8);
+      end
+    endtask
+
+    // A PSS within the first 17 samples after reset, its window reaching before index 0
+    task test_reset_early();
+      for (int r = 0; r < 6; r++) begin
+        bss_setup_t st = setup_default();
+        bss_cell cells[$];
+        longint p = (r == 0) ? 5 : (r == 1) ? 16 : rng.range(5, 16);
+        if (r > 0) begin
+          sys_vif.drv_cb.rst_drive_n <= 1'b0;
+          cycles(3);
+          sys_vif.drv_cb.rst_drive_n <= 1'b1;
+          cycles(1);
+          samples.sent = 0;
+        end
+        st.advance = 17;
+        configure(st);
+        cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), p, 0.05, 900.0));
+        samples.send(build(cells, int'(p) - 17 + 1078 + 300, 30.0), 2);
+        drain();
+        $display("reset_early %0d: PSS at sample %0d, window from %0d", r, p, p - 17);
+        expect_found(cells, 8);
+      end
     endtask
   endclass
 

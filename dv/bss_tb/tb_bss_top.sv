@@ -111,13 +111,18 @@ module tb_bss_top;
 
   // Cycle budget, and no record for too long while candidates wait
   initial begin
+    longint idle_since = 0;
     wait (env != null);
     forever begin
+      int waiting;
       @(posedge clk);
       if (cycle > env.max_cycles)
         $fatal(1, "watchdog: test still running after %0d cycles\nTEST FAILED", env.max_cycles);
       if (env.sink.stall_pct >= 100) env.last_record_cycle = cycle;
-      if (env.sb.unmatched_complete() > 0 && cycle - env.last_record_cycle > env.stall_cycles)
+      waiting = env.sb.unmatched_complete();
+      if (waiting == 0) idle_since = cycle;
+      if (waiting > 0 && cycle - env.last_record_cycle > env.stall_cycles &&
+          cycle - idle_since > env.stall_cycles)
         $fatal(1, "watchdog: %0d candidates with all samples in and no record for %0d cycles\nTEST FAILED",
                env.sb.unmatched_complete(), env.stall_cycles);
     end
