@@ -124,7 +124,30 @@ BSS_TOP_TESTS := \
   rate:+test=rate \
   drop:+test=drop \
   load_b:+test=load_b \
-  load_d:+test=load_d+full=1
+  load_d:+test=load_d+full=1 \
+  seg_ssb:+test=seg_ssb \
+  seg_window:+test=seg_window \
+  seg_close:+test=seg_close \
+  seg_read:+test=seg_read \
+  retune:+test=retune \
+  flush_full:+test=flush_full \
+  flush_twice:+test=flush_twice \
+  flush_wait:+test=flush_wait \
+  flush_edge:+test=flush_edge \
+  overload:+test=overload \
+  rate_burst:+test=rate_burst \
+  cfg_fields:+test=cfg_fields \
+  cfg_refused:+test=cfg_refused \
+  cfg_search:+test=cfg_search \
+  cfg_enqueue:+test=cfg_enqueue \
+  cfg_disable:+test=cfg_disable \
+  extreme_zero:+test=extreme_zero \
+  extreme_lsb:+test=extreme_lsb \
+  extreme_fullscale:+test=extreme_fullscale \
+  clear:+test=clear \
+  irq:+test=irq \
+  reset_phases:+test=reset_phases \
+  reset_early:+test=reset_early
 
 # Units whose mutants run in CI
 MUTANT_UNITS := scd list ingest rrc mask post seq regs
@@ -231,6 +254,11 @@ test-bss-top: $(if $(strip $(BSS_TOP_TESTS)),$(BUILD)/vl/bss_top/Vtb)
 	$(foreach t,$(BSS_TOP_TESTS),$(call run_bss_top,$(t)))
 
 test-bss: test-bss-py test-bss-unit test-bss-top
+
+# SSB synchronizer retuning over 200 segments of 5 ms at 30 kHz, outside CI
+.PHONY: bss-retune-full
+bss-retune-full: $(BUILD)/vl/bss_top/Vtb
+	$(call run_test,bss_top_retune_full,$(BUILD)/vl/bss_top/Vtb,+test=retune+long)
 
 # PDCCH decoder retargeting loss over 1,000 occasions per run, outside CI
 .PHONY: bpd-retarget-full
