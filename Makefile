@@ -407,8 +407,19 @@ ci-bss-py: test-bss-py
 
 # The SSB tests of test-bss, each top-level test as a target of its own, so
 # that they run side by side rather than one after another
-ci-bss-test: $(addprefix unit-,$(BSS_UNIT_TESTS)) \
+ci-bss-test: $(addprefix unit-,$(BSS_UNIT_TESTS)) bss-sens-ci \
   $(foreach t,$(BSS_TOP_TESTS),bss-top-$(firstword $(subst :, ,$(t))))
+
+# The short sensitivity, false-detection and measurement run on the test
+# build. Its figures are indicative, and it fails only when a run cannot run
+# or a record differs from the model.
+bss-sens-ci: $(BUILD)/vl/bss_top/Vtb
+	@mkdir -p $(RESULTS)
+	@if python3 dv/scripts/bss_sens.py --binary $(BUILD)/vl/bss_top/Vtb --processes 2 \
+	    --build $(BUILD)/bss_sens_ci quick > $(RESULTS)/bss_sens_quick.log 2>&1; then \
+	  echo "PASS bss_sens_quick" | tee $(RESULTS)/bss_sens_quick.result; \
+	else tail -n 20 $(RESULTS)/bss_sens_quick.log; \
+	  echo "FAIL bss_sens_quick" | tee $(RESULTS)/bss_sens_quick.result; fi
 
 bss-top-%: $(BUILD)/vl/bss_top/Vtb
 	$(call run_test,bss_top_$*,$(BUILD)/vl/bss_top/Vtb,$(word 2,$(subst :, ,$(filter $*:%,$(BSS_TOP_TESTS)))))
@@ -427,4 +438,5 @@ clean:
 include dv/coverage.mk
 include dv/bler.mk
 include dv/bpd_rate.mk
+include dv/bss_sens.mk
 include formal/formal.mk
