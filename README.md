@@ -1,10 +1,12 @@
 # Beysehir-PBCH
 
-This repository holds two 5G NR receiver blocks for a multi-carrier scanner,
-each usable alone: an eight-context PBCH decoder (`bpb_top`, release 1.0) and
-a PDCCH blind-search decoder for DCI candidates (`bpd_top`, release 1.0).
-Both run on one 61.44 MHz clock and target IHP SG13G2. The RTL is
-Verilog-2005 and the testbenches class-based SystemVerilog.
+This repository holds three 5G NR receiver blocks for a multi-carrier
+scanner, each usable alone: an eight-context PBCH decoder (`bpb_top`, release
+1.0), a PDCCH blind-search decoder for DCI candidates (`bpd_top`, release 1.0)
+and an SSB synchronizer with PSS/SSS detection and DMRS-based SSB index
+estimation (`bss_top`, feature complete, not yet released). All three run on
+one 61.44 MHz clock and target IHP SG13G2. The RTL is Verilog-2005 and the
+testbenches class-based SystemVerilog.
 
 ## PBCH decoder
 
@@ -258,11 +260,12 @@ RTL, at a peak of about 12 GB.
   1 is still within 0.01 dB, but AL 4 misses by 1.40 dB and AL 16 does not
   reach 10 % inside the grid, because the 6-bit input clips at low Es/N0. The
   interface specification states the level that the figures assume.
-- The error-rate, false-detection and long retargeting figures were measured
-  on the RTL before its constant register bits were removed. That change
-  keeps every port behaviour, and the unit and top-level tests pass on it,
-  but `make bpd-md`, `make bpd-fd` and `make bpd-retarget-full` were not run
-  again.
+- The missed-detection figure (`make bpd-md`) was measured on the RTL before
+  its constant register bits were removed. `make bpd-fd` (0 false
+  detections in 100,004 blind decodes, every result equal to the model) and
+  `make bpd-retarget-full` (0.00 %, 936,394 cycles without and 936,395 with
+  retargets, no occasion lost) were run again on the released RTL and hold.
+  `make bpd-md` was not run again.
 - After an abort, the occasion slot and the CCE buffer stay owned while the
   front end finishes a buffer read that it had started, up to 320 cycles
   after the CMD write (289 cycles measured for an AL 16 job, test
@@ -323,6 +326,129 @@ RTL, at a peak of about 12 GB.
   writes, and a proof at the level of the module cannot assume that. M35, M55
   and M60 survive their tests and are proved equivalent by eqy on every run.
 
+## SSB synchronizer
+
+The SSB synchronizer finds the SS/PBCH blocks of the cells on one carrier. It
+correlates the sample stream against the three PSS sequences at every sample,
+turns every PSS peak above the threshold into a candidate, and for each
+candidate reads the four SSB symbols back from a sample ring, removes the
+coarse frequency offset, transforms them, detects N_ID^(1) from the SSS and
+the SSB index bits from the PBCH DMRS. Every accepted candidate ends in
+exactly one two-beat record with the cell ID, SSB index bits, timing,
+frequency offset and power figures, which firmware uses to set up the PBCH
+decoder. It shares no port or register with the other blocks, and
+instantiates the PBCH decoder's Gold generator unchanged.
+
+Every feature of its specification is in and tested at `bss_top`. It is not
+released yet: the VERSION register reads 0x0000_0100, and coverage, formal
+proofs and a layout come with its closure.
+
+```
+              APB4                                                irq
+               |                                                   ^
+          +----------+  configuration, generation, flush, counters |
+          | bss_regs |<--------------------------------------------+
+          +----------+
+   s_axis +------------+ filtered +---------+ lags +----------+
+   ------>| bss_ingest |--------->| bss_pss |----->| bss_peak |
+   I/Q    | ring 4,096 |          +---------+      | cand. q. |<--> bss_cordic
+          +------------+                           +----------+
+             |  ^ ring reads                candidates |
+             v  |                                      v
+          +---------+ bins  +----------+  halves  +---------+  records
+          | bss_fft |------>| bss_grid |<-------->| bss_seq |---------> m_axis
+          +---------+       +----------+          +---------+
+                               |   ^ reads          |  start, result
+                               v   |                v
+                            +-------------+-------------+
+                            |   bss_sss   |  bss_dmrs   |
+                            +-------------+-------------+
+```
+
+### Features
+
+- Samples in on AXI4-Stream (16-bit I and Q, tuser as a segment tag, one
+  sample every two cycles sustained), records out on a 128-bit AXI4-Stream
+  (two beats a record), APB4 configuration, level interrupt.
+- SCS 15, 30 and 120 kHz (cases A to D) at 256 samples per symbol, Lmax 4, 8
+  and 64, frequency offsets within ±0.5 SCS.
+- An 11-tap half-band filter and a correlator that forms a lag at every
+  sample (both phases), with three times two 64-tap half correlations of
+  3-bit taps and the window energy. A strict test against the energy with an
+  energy floor, one peak search per sequence with a half-window W of 2 to
+  63, and the coarse offset from the angle between the halves by a shared
+  pipelined CORDIC.
+- A 16-entry candidate queue that accepts a candidate whole or drops and
+  counts it. Each candidate carries a snapshot of the configuration and a
+  4-bit generation. A commit discards open searches, as a segment change
+  does.
+- Per job: reads of the four symbols from the ring, with the FFT window
+  advanced 0 to 17 samples into the cyclic prefix and rotated so no phase
+  ramp is left, an NCO whose phase runs across the prefixes, a 256-point
+  pipelined FFT with fixed scaling that drains on its own, and the 240 SSB
+  bins into one of two grid halves while the back end works on the other.
+- SSS detection over the 336 hypotheses of the candidate's N_ID^(2) with a
+  smoothed PSS channel estimate, a strict normalized test, the fine offset
+  and the SSS and coherent powers. DMRS detection of i_bar with eight Gold
+  generators, coherent groups of four, a strict normalized test and a margin
+  over the second best.
+- Endings DETECTED, NO_SSS, NO_DMRS, OVERRUN, TRUNCATED and FLUSHED, records
+  in candidate order, segment changes that truncate only the candidates that
+  cross them, a flush bounded from the CMD write, and counters that match
+  every accepted and dropped candidate to one record or one drop.
+
+The ports, registers, records and every numeric rule are in
+[doc/bss_interface.rst](doc/bss_interface.rst), the units in
+[doc/bss_design.rst](doc/bss_design.rst) and the verification in
+[doc/bss_verification.rst](doc/bss_verification.rst). Software sees the
+block through [sw/bss_regs.h](sw/bss_regs.h).
+
+### Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Job engine, candidates back to back with their samples in the ring, 10 % random record backpressure | at most 1,536 cycles a candidate | 1,315 on average, 1,316 at worst | `make test` (top-level test `throughput`) |
+| Candidate load, case B (30 kHz, Lmax 8, eight cells at each of the eight SSB positions, one sample per 8 cycles) and case D (120 kHz, Lmax 64, two cells at each of the 64 positions, one sample per 2 cycles), 10 % record backpressure | every candidate gets its record, none dropped, overrun or truncated, every record equal to the model | case B: 68 candidates for 64 cells, 68 records, none dropped, overrun or truncated. Case D: 128 candidates, 128 records (all DETECTED), none dropped, overrun or truncated. Every record equal to the model | `make test` (top-level tests `load_b`, `load_d`) |
+| Sensitivity: one cell, AWGN, offset uniform within ±0.45 SCS, timing over odd and even samples, random N_ID and i_bar, Lmax 8, reset thresholds, 1,000 SSBs per point, 0.5 dB grid | 90 % correct detection at −4 dB SNR per SSB subcarrier or lower, the RTL within 0.5 dB of the floating-point model | 90 % at −4.17 dB on the RTL, −4.21 dB on the floating-point model (+0.05 dB), every RTL record equal to the bit-exact model | `make bss-sens` |
+| Wrong N_ID or i_bar among DETECTED records, every point of that sweep (−9 to −2 dB) | at most 1 % | 0.31 % at worst (1 of 320 at −6.0 dB), none at every other point | `make bss-sens` |
+| False detection, noise only, reset thresholds | at most one DETECTED record in 15,360,000 samples | 0 DETECTED and 0 candidates in 15,360,000 samples | `make bss-fd` |
+| All-zero and LSB-only input | no candidate, and no DETECTED record | 0 candidates in 1,000,000 all-zero samples, 0 DETECTED in 1,000,000 LSB-only samples | `make bss-fd` |
+| Measurement at 0 dB, 1,000 SSBs | offset within 1 % of the SCS rms, PSS start within ±1 sample in 95 % of DETECTED records | 0.71 % of the SCS rms, 100 % within ±1 sample | `make bss-meas` |
+| Retuning: tag changed every 5 ms at 30 kHz (38,400 samples) over 200 segments, 10 dB | every SSB wholly in a segment after the refill DETECTED, every candidate crossing a change TRUNCATED, none lost | 7.68 million samples, 2,009 records (1,800 DETECTED, 199 TRUNCATED, 10 NO_SSS), none dropped or lost, every record equal to the model | `make bss-retune-full` (eight segments in `make test`, test `retune`) |
+| Flush with a full candidate queue and the back end running, `m_axis_tready` high | last FLUSHED record within 128 cycles of the CMD write | 38 cycles, 44 with four records already in the record queue | `make test` (top-level tests `flush_full`, `flush_twice`) |
+| Record of a single candidate with no later one | without waiting for another candidate | 1,191 cycles after the job's last sample | `make test` (top-level test `latency`) |
+| Synthesis of `bss_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 356,590 cells, 45,978 registers, 6.05 mm², worst setup slack +0.19 ns (a partial product of the coarse offset in bss_peak), +0.42 ns by the layout estimate | `make synth-bss` |
+| Mutants of the SSB units | every one killed, at most two waived | see `dv/mutants/table.tsv` and the verification description | `make mutants` |
+
+### Known issues
+
+- Case E (240 kHz SCS) is out of scope: it needs a sample every cycle, twice
+  the correlator, and its SSBs come closer together than one job.
+- A multipath echo more than W samples after its main path shows as a
+  second candidate of the same cell and ends in its own record, and two cells
+  of one N_ID^(2) whose peaks lie within W samples show as one.
+- The case B load test runs with T_PSS 600 and T_SSS 800 instead of the reset
+  values, so that all eight co-timed cells of equal power, which leave each
+  other at about −8.5 dB SINR, give candidates. Most of those records end
+  NO_DMRS, as the model predicts. It is a scheduling target, and detection
+  against the truth is judged by the sensitivity run only.
+- The sensitivity margin is small: 92.7 % correct at −4.0 dB on the RTL
+  (90 % at −4.17 dB). The reset value of T_DMRS (25500) and the DMRS margin
+  over the second best were set with the floating-point model so that the
+  wrong-detection share stays under 1 % down to −9 dB.
+- A testbench binary built while the RTL was being retimed stopped producing
+  records at −8 to −9 dB (the testbench's watchdog fired). A build of the
+  committed RTL passes those same files, and all figures above come from it.
+- Coverage, formal proofs, the team simulator's runs, the layout, the
+  equivalence checks and the gate-level tests of the SSB synchronizer are not
+  done yet; they come with its closure. The top-level testbench names its
+  cover points in `dv/bss_tb/cover_points.txt` but has no covergroups yet.
+- The synthesis margin is +0.19 ns at the slow corner after three rounds of
+  pipelining, and no layout has been tried.
+- The flush interrupt FLUSH_DONE is checked to be set after the last FLUSHED
+  record, not in an exact cycle, and the DROP bit only by a read after the
+  traffic drains.
+
 ## Building and testing
 
 The continuous-integration entry is `.ci/run`, which installs what it uses and
@@ -332,25 +458,31 @@ runs
 make ci
 ```
 
-That runs, side by side, for each block lint, elaboration, the formal proofs,
-the Python self test, the unit tests and a top-level smoke test in the team
-simulator, coverage (whose runs are the unit and top-level tests, each also
-counted as a test) and the mutants. It ends with a line `N passed, M failed`.
+That runs, side by side, for the two released blocks lint, elaboration, the
+formal proofs, the Python self test, the unit tests and a top-level smoke
+test in the team simulator, coverage (whose runs are the unit and top-level
+tests, each also counted as a test) and the mutants, and for the SSB
+synchronizer lint, elaboration, the Python self test, its unit and top-level
+tests, a short sensitivity run on the RTL and its mutants. Coverage, formal
+proofs and the team simulator's runs of the SSB synchronizer come with its
+closure. It ends with a line `N passed, M failed`.
 Other targets:
 
 | Target | What it does |
 |---|---|
-| `make lint`, `make lint-bpd` | Verilator `-Wall` and slang on the shipped build of each block |
-| `make test` | unit and top-level tests of both blocks |
-| `make test-bpd` | unit and top-level tests of the PDCCH decoder |
-| `make elab`, `make elab-bpd` | the synthesis tool's lint for latches, loops, undriven and multiply driven nets |
-| `make synth`, `make synth-bpd` | full-size synthesis for IHP SG13G2 at the slow corner with the SRAM macros |
+| `make lint`, `make lint-bpd`, `make lint-bss` | Verilator `-Wall` and slang on the shipped build of each block |
+| `make test` | unit and top-level tests of the three blocks |
+| `make test-bpd`, `make test-bss` | unit and top-level tests of the PDCCH decoder or the SSB synchronizer |
+| `make elab`, `make elab-bpd`, `make elab-bss` | the synthesis tool's lint for latches, loops, undriven and multiply driven nets |
+| `make synth`, `make synth-bpd`, `make synth-bss` | full-size synthesis for IHP SG13G2 at the slow corner with the SRAM macros |
+| `make bss-sens`, `make bss-fd`, `make bss-meas` | the SSB sensitivity, false-detection and measurement targets on the RTL (outside CI; `make bss-sens-quick` is the short version) |
+| `make bss-retune-full` | the SSB retuning run over 200 segments (outside CI) |
 | `make bler`, `make gain`, `make gain-rtl` | the PBCH error-rate targets (outside CI) |
 | `make bpd-md`, `make bpd-fd` | the PDCCH missed and false detection targets (outside CI) |
 | `make retarget-full`, `make bpd-retarget-full` | the long retargeting runs (outside CI) |
 | `make coverage` | line and branch coverage of the RTL of both blocks and their test plans' cover points, reported per block (`make coverage-pbch`, `make coverage-bpd` for one) |
 | `make formal` | the SymbiYosys proofs of both blocks |
-| `make mutants` | the one-line RTL mutants of the mutant table, both blocks |
+| `make mutants` | the one-line RTL mutants of the mutant table, all three blocks |
 | `make pnr` | synthesis, place and route of one whole PBCH instance, and the layout check (release check, outside CI) |
 | `make gate` | equivalence of the PBCH synthesized and routed netlists, a top-level test on the synthesized netlist, and its reset from unknown values (release check, outside CI) |
 | `make pnr-bpd`, `make gate-bpd` | the same two release checks for one whole PDCCH instance (`make eq-synth-bpd`, `eq-pnr-bpd`, `gate-sim-bpd` and `gate-xcheck-bpd` for one part) |
