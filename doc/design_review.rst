@@ -241,8 +241,9 @@ of the TS 38.211 sequences.
      - high
      - Each window is fed to the FFT rotated, so that the estimated symbol
        start is FFT input 0 and the advanced samples go last.
-     - unit test ``bss_fft`` (every advance), top-level cases at advances 0,
-       9 and 17
+     - unit test ``bss_fft`` (every advance 0 to 17), top-level tests
+       ``cases_advance0``, ``cases_advance17`` and ``directed`` (advances 0, 9
+       and 17), ``make bss-sens`` at the reset advance of 9
    * - S2
      - Eight co-timed cells of equal power leave each other at −8.5 dB SINR
        on every SSS and PBCH RE, so "every candidate DETECTED" at eight cells
@@ -252,7 +253,8 @@ of the TS 38.211 sequences.
        record, none is dropped, overrun or truncated, and every record equals
        the bit-exact model. Detection against the truth is judged by the
        sensitivity target only.
-     - top-level load tests of case B and case D
+     - top-level tests ``load_b`` and ``load_d`` with 10 % record
+       backpressure
    * - S3
      - All-zero input passed M ≥ T · E as 0 ≥ 0 at every lag and flooded the
        candidate queue, and an all-zero grid could tie at N_ID1 = 0 and
@@ -261,8 +263,9 @@ of the TS 38.211 sequences.
      - The PSS test is strict and needs the window energy at or above a
        floor, and the SSS and DMRS tests are strict with normalizers that are
        never zero.
-     - top-level cases with all-zero and LSB-only input, unit tests
-       ``bss_peak`` and ``bss_sss``
+     - top-level tests ``cases_zero``, ``cases_lsb``, ``extreme_zero`` and
+       ``extreme_lsb``, ``make bss-fd``, unit tests ``bss_peak`` (energy
+       floor), ``bss_sss`` and ``bss_dmrs`` (all-zero grids)
    * - S4
      - A commit during an open peak search produced a candidate with the new
        generation from a peak found under the old configuration, and a
@@ -271,25 +274,28 @@ of the TS 38.211 sequences.
      - A change of configuration between two lags discards every open
        search uncounted, as a segment change does, so each search runs under
        one configuration from its first lag to its candidate.
-     - unit test ``bss_peak`` (generation change in an open search)
+     - unit test ``bss_peak`` (generation change in an open search),
+       top-level tests ``cfg_search`` (each PSS field), ``cfg_enqueue`` (a
+       commit swept over the candidate's entry cycle) and ``recommit``
    * - S5
      - A correlator on the 128-point grid sees a PSS that starts on an odd
        sample half a lag off its taps, and loses 3.4 dB.
      - medium
      - The correlator forms a lag at every sample of the 256-point grid.
-     - unit test ``bss_pss`` (odd and even starts), top-level cases on odd
-       timing
+     - unit test ``bss_pss`` (odd and even starts), top-level test
+       ``cases_ids`` (odd and even timing), ``make bss-sens`` (timing over odd
+       and even samples)
    * - S6
      - A one-port 1024 × 32 macro was said not to exist in the PDK.
      - low, rejected
      - RM_IHPSG13_1P_1024x32_c2_bm_bist is in the PDK, so each grid half
        keeps one.
-     - elaboration with the macro models (``make elab-bss``)
+     - ``make elab-bss`` and ``make synth-bss`` with the macro
    * - S7
      - If the FFT's tail drains only when the next job's input arrives, a
        single cell or the last job of a burst has no record until another
        candidate comes.
      - low
      - The FFT pipeline drains on its own.
-     - unit test ``bss_fft`` (last job with no later job), top-level single
-       SSB case
+     - unit test ``bss_fft`` (last job with no later job), top-level tests
+       ``latency``, ``tail`` and ``cases_single``
