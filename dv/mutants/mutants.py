@@ -177,15 +177,61 @@ def draw(args):
     print(f"drew {len(picked)} mutants into {os.path.relpath(TABLE, ROOT)}")
 
 
+INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(?:#\s*\(|[A-Za-z_]\w*\s*\()", re.M)
+
+
+def submodules(path):
+    """RTL files below a module and the library cells (SRAM macros) it reaches."""
+    files, cells, pending = [], [], [path]
+    while pending:
+        with open(pending.pop()) as handle:
+            text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+        for name in INSTANCE.findall(text):
+            source = os.path.join(ROOT, "rtl", name + ".v")
+            model = os.path.join(ROOT, "dv", "models", name + ".v")
+            if source in files or model in cells:
+                continue
+            if os.path.isfile(source):
+                files.append(source)
+                pending.append(source)
+            elif os.path.isfile(model):
+                cells.append(model)
+    return files, cells
+
+
 def prove_equivalent(row, work, target, timeout):
     """Proves a mutated module equal to the original with eqy."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     config = os.path.join(work, "equiv.eqy")
+    # Both sides read the same unchanged submodules. SRAM macros enter as black
+    # boxes cut from the port list of their simulation models, because yosys
+    # cannot read the models' simulation-only code.
+    files, cells = submodules(os.path.join(ROOT, row["file"]))
+    include = f"-I{os.path.join(ROOT, 'rtl')}"
+    stubs = os.path.join(work, "macros.v")
+    with open(stubs, "w") as handle:
+        for cell in cells:
+            with open(cell) as model:
+                header = re.search(r"^module\s.*?\);", model.read(), re.S | re.M).group(0)
+            handle.write(f"(* blackbox *)\n{header}\nendmodule\n\n")
     with open(config, "w") as handle:
         for side, path in (("gold", os.path.join(ROOT, row["file"])), ("gate", target)):
-            handle.write(f"[{side}]\nread_verilog -I{os.path.join(ROOT, 'rtl')} {path}\n"
-                         f"prep -top {module}\n\n")
-        handle.write("[strategy sat]\nuse sat\ndepth 20\n")
+            handle.write(f"[{side}]\nread_verilog {stubs}\n")
+            for source in files:
+                handle.write(f"read_verilog {include} {source}\n")
+            # Table ROMs become logic, as the sat strategy skips any memory.
+            # Every flop starts at zero on both sides, because with the default
+            # undefined start the sat strategy misses differences at flop inputs.
+            handle.write(f"read_verilog {include} {path}\nprep -top {module}\n"
+                         "memory_map -rom-only\nopt_clean\nzinit -all\n\n")
+        # The flop the mutated line drives is no match point, so a mutant that
+        # only numbers a counter's states differently is judged at the flops it feeds.
+        driven = re.match(r"\s*(?:assign\s+)?(\w+)\s*(?:\[[^\]]*\]\s*)?<?=", row["new"])
+        if driven:
+            handle.write(f"[match {module}]\ngold-nomatch {driven.group(1)}\n"
+                         f"gate-nomatch {driven.group(1)}\n\n")
+        # Forty steps let the induction close over a five-bit counter's wrap
+        handle.write("[strategy sat]\nuse sat\ndepth 40\n")
     try:
         proof = subprocess.run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")],
                                cwd=work, capture_output=True, text=True, timeout=timeout)

@@ -321,14 +321,13 @@ module tb_bss_dmrs;
     t_dmrs = 16'(rng.word());
   endtask
 
-  // One job to its done, checked against the model
-  task automatic run_job(kind_t kind, int nid_value, int ibar, int t);
-    int h = rng.range(0, 1);
+  // One job on the grid as filled, to its done, checked against the model
+  task automatic check_job(int h, kind_t kind, int nid_value, int ibar, int t, bit clean,
+                           output bit pass);
     int begin_time, count_before;
-    bit clean;
     DmrsModel model;
-    fill_job(h, kind, nid_value, ibar, clean);
     model = expect_job(h, nid_value, t);
+    pass = model.pass;
     pulse_start(h, nid_value, t, count_before);
     begin_time = now - 1;
     while (done_count == count_before && now - begin_time < TIMEOUT_CYCLES) @(negedge clk);
@@ -371,6 +370,62 @@ module tb_bss_dmrs;
            model.power[model.second],
            model.denominator
            ));
+  endtask
+
+  task automatic run_job(kind_t kind, int nid_value, int ibar, int t);
+    int h = rng.range(0, 1);
+    bit clean, pass;
+    fill_job(h, kind, nid_value, ibar, clean);
+    check_job(h, kind, nid_value, ibar, t, clean, pass);
+  endtask
+
+  // Threshold edge
+  // We draw noisy DMRS grids until the best clears the second by an eighth and
+  // the highest passing threshold T* fits below 65535, then run that grid at
+  // T* - 1, T* and T* + 1. Strong grids keep T D above 2^40, so the top part
+  // of the bound's split sum counts at the flip. That part only sees a carry
+  // from below in a few grids out of ten, hence the many grids.
+  int edge_grids = 0;
+  longint edge_min = 65535;
+  longint edge_max = 0;
+
+  task automatic run_edge(int nid_value);
+    int h, ibar;
+    longint t_edge;
+    kind_t kind;
+    real amplitude, noise;
+    bit pass;
+    DmrsModel model;
+    t_edge = -1;
+    for (int attempt = 0; attempt < 20 && (t_edge < 1 || t_edge > 65534); attempt++) begin
+      h = rng.range(0, 1);
+      ibar = rng.range(0, 7);
+      kind = rng.chance(50) ? SSB_FLAT : SSB_TWO_TAP;
+      amplitude = real'(rng.range(2000, 9000));
+      fill_random(0, amplitude);
+      fill_random(1, amplitude);
+      noise = amplitude * (0.1 + 1.4 * rng.uniform());
+      void'(fill_dmrs(h, kind, nid_value, ibar, amplitude, noise));
+      model = expect_job(h, nid_value, 0);
+      t_edge = -1;
+      if (model.power[model.best] > 0
+          && 8 * model.power[model.second] < 7 * model.power[model.best])
+        t_edge = ((model.power[model.best] << 16) - 1) / model.denominator;
+    end
+    if (t_edge < 1 || t_edge > 65534) begin
+      fail($sformatf("no grid of N_ID %0d has its threshold edge within range", nid_value));
+      return;
+    end
+    edge_grids++;
+    if (t_edge < edge_min) edge_min = t_edge;
+    if (t_edge > edge_max) edge_max = t_edge;
+
+    check_job(h, kind, nid_value, ibar, int'(t_edge) - 1, 1'b0, pass);
+    if (!pass) fail($sformatf("model fails below its threshold edge %0d", t_edge));
+    check_job(h, kind, nid_value, ibar, int'(t_edge), 1'b0, pass);
+    if (!pass) fail($sformatf("model fails at its threshold edge %0d", t_edge));
+    check_job(h, kind, nid_value, ibar, int'(t_edge) + 1, 1'b0, pass);
+    if (pass) fail($sformatf("model passes above its threshold edge %0d", t_edge));
   endtask
 
   // A job aborted after some cycles, then at once or soon a normal one
@@ -417,14 +472,19 @@ module tb_bss_dmrs;
               rng.range(0, 7), t);
     end
     for (int j = 0; j < 10; j++) run_abort();
+    run_edge(0);
+    run_edge(1007);
+    for (int j = 0; j < 46; j++) run_edge(4 * rng.range(0, 251) + j % 4);
     repeat (20) @(negedge clk);
     errors += dut.u_chk.error_count;
 
     $display("jobs %0d, DMRS passed %0d, failed %0d, noiseless DMRS found %0d of %0d", jobs,
              passes, fails, clean_hits, clean_jobs);
     $display("cycles from start to done: %0d to %0d", cycles_min, cycles_max);
+    $display("threshold edges on %0d grids, T* from %0d to %0d", edge_grids, edge_min, edge_max);
     if (passes == 0 || fails == 0) fail("passes and fails did not both occur");
     if (ibar_seen != 8'hff || v_seen != 4'hf) fail("not every i_bar and v was covered");
+    if (edge_grids != 48) fail($sformatf("threshold edge ran on %0d of 48 grids", edge_grids));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

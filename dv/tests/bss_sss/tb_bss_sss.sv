@@ -439,16 +439,13 @@ module tb_bss_sss;
     t_sss = 16'(rng.word());
   endtask
 
-  // One job to its done, checked against the model
-  task automatic run_job(kind_t kind, int t);
-    int h = rng.range(0, 1);
-    int nid2_value = rng.range(0, 2);
-    int nid1 = rng.range(0, 335);
+  // One job on the grid as filled, to its done, checked against the model
+  task automatic check_job(int h, kind_t kind, int nid2_value, int nid1, int t, bit clean,
+                           output bit pass);
     int begin_time, count_before;
-    bit clean;
     SssModel m;
-    fill_job(h, kind, nid1, nid2_value, clean);
     m = expect_job(h, nid2_value, t);
+    pass = m.pass;
     pulse_start(h, nid2_value, t, count_before);
     begin_time = now - 1;
     while (done_count == count_before && now - begin_time < TIMEOUT_CYCLES) @(negedge clk);
@@ -489,6 +486,59 @@ module tb_bss_sss;
            m.power,
            m.coherent
            ));
+  endtask
+
+  task automatic run_job(kind_t kind, int t);
+    int h = rng.range(0, 1);
+    int nid2_value = rng.range(0, 2);
+    int nid1 = rng.range(0, 335);
+    bit clean, pass;
+    fill_job(h, kind, nid1, nid2_value, clean);
+    check_job(h, kind, nid2_value, nid1, t, clean, pass);
+  endtask
+
+  // Threshold edge
+  // We draw noisy SSBs until the highest passing threshold T* fits below 65535,
+  // then run that grid at T* - 1, T* and T* + 1. One term more or less in N
+  // moves the flip away from T* + 1.
+  int edge_grids = 0;
+  longint edge_min = 65535;
+  longint edge_max = 0;
+
+  task automatic run_edge(int nid2_value);
+    int h, nid1;
+    longint t_edge;
+    kind_t kind;
+    real amplitude, noise;
+    bit pass;
+    SssModel m;
+    t_edge = -1;
+    for (int attempt = 0; attempt < 20 && (t_edge < 1 || t_edge > 65534); attempt++) begin
+      h = rng.range(0, 1);
+      nid1 = rng.range(0, 335);
+      kind = rng.chance(50) ? SSB_FLAT : SSB_TWO_TAP;
+      amplitude = real'(rng.range(1000, 9000));
+      fill_random(0, amplitude);
+      fill_random(1, amplitude);
+      noise = amplitude * (0.2 + 2.8 * rng.uniform());
+      void'(fill_ssb(h, kind, nid1, nid2_value, amplitude, noise));
+      m = expect_job(h, nid2_value, 0);
+      t_edge = m.metric > 0 ? ((m.metric << 16) - 1) / (127 * m.norm + 1) : -1;
+    end
+    if (t_edge < 1 || t_edge > 65534) begin
+      fail($sformatf("no grid of N_ID2 %0d has its threshold edge within range", nid2_value));
+      return;
+    end
+    edge_grids++;
+    if (t_edge < edge_min) edge_min = t_edge;
+    if (t_edge > edge_max) edge_max = t_edge;
+
+    check_job(h, kind, nid2_value, nid1, int'(t_edge) - 1, 1'b0, pass);
+    if (!pass) fail($sformatf("model fails below its threshold edge %0d", t_edge));
+    check_job(h, kind, nid2_value, nid1, int'(t_edge), 1'b0, pass);
+    if (!pass) fail($sformatf("model fails at its threshold edge %0d", t_edge));
+    check_job(h, kind, nid2_value, nid1, int'(t_edge) + 1, 1'b0, pass);
+    if (pass) fail($sformatf("model passes above its threshold edge %0d", t_edge));
   endtask
 
   // A job aborted after some cycles, then at once or soon a normal one
@@ -551,7 +601,9 @@ module tb_bss_sss;
     // One Z alone gives S = N, so T = 516 passes exactly when 4 N > 516
     for (int j = 0; j < 12; j++) run_job(TONE_SMALL, 516);
     for (int j = 0; j < 12; j++) run_abort();
+    for (int j = 0; j < 9; j++) run_edge(j % 3);
     $display("cycles from start to done: %0d to %0d", cycles_min, cycles_max);
+    $display("threshold edges on %0d grids, T* from %0d to %0d", edge_grids, edge_min, edge_max);
 
     // A CORDIC slower than a job, so that stale answers meet the next job
     while (queue_due.size() != 0) @(negedge clk);
@@ -568,6 +620,7 @@ module tb_bss_sss;
     $display("single-tone boundary jobs passed: %0d of 12", tone_pass);
     if (passes == 0 || fails == 0) fail("passes and fails did not both occur");
     if (nid2_seen != 3'b111) fail("not every N_ID2 was covered");
+    if (edge_grids != 9) fail($sformatf("threshold edge ran on %0d of 9 grids", edge_grids));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
