@@ -152,7 +152,7 @@ BSS_TOP_TESTS := \
 # Units whose mutants run in CI
 MUTANT_UNITS := scd list ingest rrc mask post seq regs
 BPD_MUTANT_UNITS := bpd_core bpd_frozen bpd_ingest bpd_rrc bpd_search bpd_seq bpd_post bpd_regs
-BSS_MUTANT_UNITS :=
+BSS_MUTANT_UNITS := bss_ingest bss_pss bss_peak bss_regs bss_fft bss_sss bss_dmrs bss_seq
 
 # Tests that fail today, each with its reason in dv/known_issues.txt
 KNOWN_ISSUES := $(shell test -f dv/known_issues.txt && grep -v '^\#' dv/known_issues.txt | awk 'NF {print $$1}')

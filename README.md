@@ -418,7 +418,7 @@ block through [sw/bss_regs.h](sw/bss_regs.h).
 | Flush with a full candidate queue and the back end running, `m_axis_tready` high | last FLUSHED record within 128 cycles of the CMD write | 38 cycles, 44 with four records already in the record queue | `make test` (top-level tests `flush_full`, `flush_twice`) |
 | Record of a single candidate with no later one | without waiting for another candidate | 1,191 cycles after the job's last sample | `make test` (top-level test `latency`) |
 | Synthesis of `bss_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 356,590 cells, 45,978 registers, 6.05 mm², worst setup slack +0.19 ns (a partial product of the coarse offset in bss_peak), +0.42 ns by the layout estimate | `make synth-bss` |
-| Mutants of the SSB units | every one killed, at most two waived | see `dv/mutants/table.tsv` and the verification description | `make mutants` |
+| Mutants of the SSB units (31 rows drawn across the eight units, one more drawn in place of a row that did not build) | every one killed, at most two waived | 27 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
 ### Known issues
 
