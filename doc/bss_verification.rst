@@ -217,6 +217,28 @@ to −9 dB, and the watchdog fired. A build of the committed RTL passes the
 same files, and that build made every figure. The intermediate RTL was not
 kept, so the cause was not found.
 
+Mutants
+-------
+
+Thirty one-line faults were drawn once with shuf across the eight SSB units
+(``dv/mutants/mutants.py draw``, half in control logic, operators from the
+fixed list) and committed before any run. One of them (M64, a replication
+count that became zero) does not build and left the table, and two more rows
+were drawn and committed before their run, so the table holds 31 SSB rows.
+Each is applied to a copy of ``rtl/`` and run against its unit test. 27 are
+killed. The first run left six survivors. Two (M71 and M83) changed the
+normalizer of the SSS test and the carry of the DMRS bound, which only
+matter when a job's decision sits at the threshold, so the SSS and DMRS unit
+tests gained threshold-edge jobs: a noisy grid is run at the exact threshold
+T* where the strict test flips, and at T* − 1 and T* + 1. The other four
+(M77, M79, M80, M86) only widen an extension that the assignment truncates
+again, or move a saturation to the value it saturates to, and eqy proves
+them equivalent on every run. The proof reads the unchanged submodules on
+both sides, treats the SRAM macros as black boxes, and starts every flop at
+zero on both sides. An earlier version that left the flops free proved a
+mutant that simulation kills, so that change made the proofs stricter. None
+is waived.
+
 What was run
 ------------
 
