@@ -242,6 +242,10 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
 | Equivalence of the synthesized netlist and of the routed netlist with the RTL | equivalent | both equivalent, the routed one through the netlist the layout started from | `make eq-synth-bpd`, `make eq-pnr-bpd` |
 | Synthesized netlist in the simulator: eight occasions with detections at 50 % record backpressure, and reset from unknown values | pass, and every control output known | pass (17 records checked, 9 of them detections), all six control outputs known | `make gate-sim-bpd`, `make gate-xcheck-bpd` |
 
+The missed-detection, false-detection and long retargeting figures were
+measured again on the released RTL, after its constant register bits were
+removed, and came out the same.
+
 The layout figures are from one run of `make pnr-bpd` on the whole instance
 (not at reduced sizes or unit by unit) from the committed RTL, timed with the
 parasitics extracted from the routed design. It took 49 minutes on five cores
@@ -260,12 +264,6 @@ RTL, at a peak of about 12 GB.
   1 is still within 0.01 dB, but AL 4 misses by 1.40 dB and AL 16 does not
   reach 10 % inside the grid, because the 6-bit input clips at low Es/N0. The
   interface specification states the level that the figures assume.
-- The missed-detection figure (`make bpd-md`) was measured on the RTL before
-  its constant register bits were removed. `make bpd-fd` (0 false
-  detections in 100,004 blind decodes, every result equal to the model) and
-  `make bpd-retarget-full` (0.00 %, 936,394 cycles without and 936,395 with
-  retargets, no occasion lost) were run again on the released RTL and hold.
-  `make bpd-md` was not run again.
 - After an abort, the occasion slot and the CCE buffer stay owned while the
   front end finishes a buffer read that it had started, up to 320 cycles
   after the CMD write (289 cycles measured for an AL 16 job, test
