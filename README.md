@@ -306,11 +306,15 @@ RTL, at a peak of about 12 GB.
   finishes normally.
 - Verilator's line coverage counts blocks, not lines, and no expression or
   toggle coverage is measured.
-- On two cores CI takes 98.3 minutes for both blocks, 82 % of the 120
-  minutes it may take, where the aim is to stay well inside it. The coverage
-  runs (85 minutes there, with their two instrumented top-level builds) and
-  the 60 mutants, each rebuilt and run one at a time on two cores (98
-  minutes), share the two cores. Nothing was cut from CI to shorten it.
+- The CI time on two cores is not measured for the three blocks. On two
+  cores the two released blocks took 98.3 minutes before this work. The
+  mutant builds now run at -O0 through a compiler cache, which took the 60
+  released mutants from about 5,800 to about 2,000 CPU seconds with every
+  result unchanged, and all 91 mutants ended after 65 minutes of a two-core
+  run of the three blocks. That run had not started a coverage run by then,
+  so its end, and whether it stays well inside the 120 minutes, is open. An
+  estimate from CPU times gave about 80 minutes. Nothing was cut from CI to
+  shorten it.
 - CI runs the retargeting test with 150 occasions per run, and `make
   bpd-retarget-full` (outside CI) with 1,000.
 - The team simulator runs the PDCCH unit tests with their bound checkers,
@@ -490,12 +494,13 @@ The tools and their versions, and which tool runs each step, are in
 from PyPI. Tests that fail today without failing CI are listed in
 `dv/known_issues.txt` (it is empty at present).
 
-`.ci/run` from a clean clone with an empty HOME ended `175 passed, 0 failed`
-in 37.3 minutes pinned to six cores of the build machine while another run
-used the other two, for both blocks together. Coverage sets that time (34
-minutes, its two top-level builds and the longest PBCH runs), with the formal
-proofs at 17 minutes. An earlier run on all eight cores, beside a layout and
-an equivalence proof, took 25.7 minutes. Pinned to the other two cores, the
-same tree ended `175 passed, 0 failed` in 98.3 minutes (coverage 85 minutes,
-mutants 98, formal proofs 43), inside the 120 minutes that CI allows but
-with less room than before, as the known issue below says.
+`.ci/run` from a clean clone with an empty HOME ended `269 passed, 0 failed`
+in 27.2 minutes pinned to six cores of the build machine, for the three blocks
+together, while a second run of the same tree used the other two cores.
+Coverage of the two released blocks sets that time (27 minutes), with the
+mutants of all three blocks at 26 minutes and the formal proofs at 18. The
+two-core run could not be finished inside the working session: after 65
+minutes its 91 mutants had all ended (they took 98 minutes on two cores
+before the mutant builds moved to -O0 through a compiler cache), but the
+coverage builds were still compiling and no coverage run had started. Its
+end time is therefore not known, as the known issue below says.
