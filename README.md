@@ -503,4 +503,4 @@ two-core run could not be finished inside the working session: after 65
 minutes its 91 mutants had all ended (they took 98 minutes on two cores
 before the mutant builds moved to -O0 through a compiler cache), but the
 coverage builds were still compiling and no coverage run had started. Its
-end time is therefore not known, as the known issue below says.
+end time is therefore not known, as the PDCCH decoder's known issues say.
