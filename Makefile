@@ -201,6 +201,18 @@ $(BUILD)/vl/bss_top/Vtb: FORCE
 
 FORCE:
 
+# Expected results
+# Every target that writes results lists <name>.expected for each of them
+# ahead of its build, so the name is recorded also when the build fails.
+# Summary counts an expected name without a result as failed.
+expected = $(patsubst %,$(RESULTS)/%.expected,$(1))
+test_names = $(foreach t,$(1),$(firstword $(subst :, ,$(t))))
+
+$(RESULTS)/%.expected:
+	@mkdir -p $(@D) && touch $@
+
+.PRECIOUS: $(RESULTS)/%.expected
+
 # One test: $(call run_test,<name>,<binary>,<plusargs>)
 define run_test
 	@mkdir -p $(RESULTS)
@@ -217,7 +229,7 @@ endef
 
 test-unit: $(addprefix unit-,$(UNIT_TESTS))
 
-unit-%: $(BUILD)/vl/%/Vtb
+unit-%: $(call expected,unit_%) $(BUILD)/vl/%/Vtb
 	$(call run_test,unit_$*,$(BUILD)/vl/$*/Vtb,)
 
 # One top-level test as its own recipe lines: $(call run_top,<name>:<plusargs>)
@@ -226,7 +238,7 @@ $(call run_test,top_$(firstword $(subst :, ,$(1))),$(BUILD)/vl/top/Vtb,$(word 2,
 
 endef
 
-test-top: $(BUILD)/vl/top/Vtb
+test-top: $(call expected,$(addprefix top_,$(call test_names,$(TOP_TESTS)))) $(BUILD)/vl/top/Vtb
 	$(foreach t,$(TOP_TESTS),$(call run_top,$(t)))
 
 # PDCCH decoder tests
@@ -237,7 +249,8 @@ endef
 
 test-bpd-unit: $(addprefix unit-,$(BPD_UNIT_TESTS))
 
-test-bpd-top: $(if $(strip $(BPD_TOP_TESTS)),$(BUILD)/vl/bpd_top/Vtb)
+test-bpd-top: $(call expected,$(addprefix bpd_top_,$(call test_names,$(BPD_TOP_TESTS)))) \
+  $(if $(strip $(BPD_TOP_TESTS)),$(BUILD)/vl/bpd_top/Vtb)
 	$(foreach t,$(BPD_TOP_TESTS),$(call run_bpd_top,$(t)))
 
 test-bpd: test-bpd-unit test-bpd-top
@@ -250,7 +263,8 @@ endef
 
 test-bss-unit: $(addprefix unit-,$(BSS_UNIT_TESTS))
 
-test-bss-top: $(if $(strip $(BSS_TOP_TESTS)),$(BUILD)/vl/bss_top/Vtb)
+test-bss-top: $(call expected,$(addprefix bss_top_,$(call test_names,$(BSS_TOP_TESTS)))) \
+  $(if $(strip $(BSS_TOP_TESTS)),$(BUILD)/vl/bss_top/Vtb)
 	$(foreach t,$(BSS_TOP_TESTS),$(call run_bss_top,$(t)))
 
 test-bss: test-bss-py test-bss-unit test-bss-top
@@ -271,7 +285,7 @@ retarget-full: $(BUILD)/vl/top/Vtb
 	$(call run_test,top_retarget_full,$(BUILD)/vl/top/Vtb,+test=retarget_loss+jobs=10000)
 
 # Top-level smoke and unit tests again in the team simulator
-test-sim:
+test-sim: $(call expected,$(addprefix sim_,$(UNIT_TESTS)) sim_top_smoke)
 	@mkdir -p $(RESULTS)
 	@for t in $(UNIT_TESTS); do \
 	  if ( $(call SIM_RUN,dv/tests/$$t/files.f,tb_$$t,$(SEED),$(BUILD)/sim/$$t,+seed=$(SEED)) ); then \
@@ -284,7 +298,7 @@ test-sim:
 
 # PDCCH decoder unit tests and a top-level test again in the team simulator
 test-bpd-sim: SIM_RANDOM_START_MODULES = bpd_top
-test-bpd-sim:
+test-bpd-sim: $(call expected,$(addprefix sim_,$(BPD_UNIT_TESTS)) sim_bpd_top_smoke)
 	@mkdir -p $(RESULTS)
 	@for t in $(BPD_UNIT_TESTS); do \
 	  if ( $(call SIM_RUN,dv/tests/$$t/files.f,tb_$$t,$(SEED),$(BUILD)/sim/$$t,+seed=$(SEED)) ); then \
@@ -296,28 +310,28 @@ test-bpd-sim:
 	else echo "FAIL sim_bpd_top_smoke" | tee $(RESULTS)/sim_bpd_top_smoke.result; fi
 
 # Python self test of the DCI transmit chain
-test-bpd-py:
+test-bpd-py: $(call expected,py_pdcch_tx)
 	@mkdir -p $(RESULTS)
 	@if python3 dv/scripts/test_pdcch_tx.py > $(RESULTS)/py_pdcch_tx.log 2>&1; then \
 	  echo "PASS py_pdcch_tx" | tee $(RESULTS)/py_pdcch_tx.result; \
 	else tail -n 20 $(RESULTS)/py_pdcch_tx.log; echo "FAIL py_pdcch_tx" | tee $(RESULTS)/py_pdcch_tx.result; fi
 
 # Python self test of the SSB transmit chain
-test-bss-py:
+test-bss-py: $(call expected,py_ssb_tx)
 	@mkdir -p $(RESULTS)
 	@if python3 dv/scripts/test_ssb_tx.py > $(RESULTS)/py_ssb_tx.log 2>&1; then \
 	  echo "PASS py_ssb_tx" | tee $(RESULTS)/py_ssb_tx.result; \
 	else tail -n 20 $(RESULTS)/py_ssb_tx.log; echo "FAIL py_ssb_tx" | tee $(RESULTS)/py_ssb_tx.result; fi
 
 # Python self test of the transmit chain and case files
-test-py:
+test-py: $(call expected,py_tx)
 	@mkdir -p $(RESULTS)
 	@if python3 dv/scripts/test_pbch_tx.py > $(RESULTS)/py_tx.log 2>&1; then \
 	  echo "PASS py_tx" | tee $(RESULTS)/py_tx.result; \
 	else tail -n 20 $(RESULTS)/py_tx.log; echo "FAIL py_tx" | tee $(RESULTS)/py_tx.result; fi
 
 # Deliberate one-line RTL faults of dv/mutants/table.tsv, each against its unit test
-mutants:
+mutants: $(call expected,mutants)
 	@mkdir -p $(RESULTS)
 	-@$(CI_CACHE) python3 dv/mutants/mutants.py run --jobs $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )) \
 	  --units $(MUTANT_UNITS) $(BPD_MUTANT_UNITS) $(BSS_MUTANT_UNITS)
@@ -357,13 +371,13 @@ ci:
 	@echo "ci: $$(( $$(date +%s) - $$(cat $(RESULTS)/ci.start) )) s on $(JOBS) cores"
 	@$(MAKE) --no-print-directory summary
 
-ci-lint:
+ci-lint: $(call expected,lint)
 	$(call check,lint,lint)
 
-ci-elab:
+ci-elab: $(call expected,elab)
 	$(call check,elab,elab)
 
-ci-formal:
+ci-formal: $(call expected,formal)
 	$(call check,formal,formal)
 
 ci-py: test-py
@@ -387,20 +401,20 @@ ci-coverage:
 
 ci-mutants: mutants
 
-ci-bpd-lint:
+ci-bpd-lint: $(call expected,lint_bpd)
 	$(call check,lint_bpd,lint-bpd)
 
-ci-bpd-elab:
+ci-bpd-elab: $(call expected,elab_bpd)
 	$(call check,elab_bpd,elab-bpd)
 
 ci-bpd-py: test-bpd-py
 
 ci-bpd-sim: test-bpd-sim
 
-ci-bss-lint:
+ci-bss-lint: $(call expected,lint_bss)
 	$(call check,lint_bss,lint-bss)
 
-ci-bss-elab:
+ci-bss-elab: $(call expected,elab_bss)
 	$(call check,elab_bss,elab-bss)
 
 ci-bss-py: test-bss-py
@@ -413,7 +427,7 @@ ci-bss-test: $(addprefix unit-,$(BSS_UNIT_TESTS)) bss-sens-ci \
 # The short sensitivity, false-detection and measurement run on the test
 # build. Its figures are indicative, and it fails only when a run cannot run
 # or a record differs from the model.
-bss-sens-ci: $(BUILD)/vl/bss_top/Vtb
+bss-sens-ci: $(call expected,bss_sens_quick) $(BUILD)/vl/bss_top/Vtb
 	@mkdir -p $(RESULTS)
 	@if python3 dv/scripts/bss_sens.py --binary $(BUILD)/vl/bss_top/Vtb --processes 2 \
 	    --build $(BUILD)/bss_sens_ci quick > $(RESULTS)/bss_sens_quick.log 2>&1; then \
@@ -421,12 +435,16 @@ bss-sens-ci: $(BUILD)/vl/bss_top/Vtb
 	else tail -n 20 $(RESULTS)/bss_sens_quick.log; \
 	  echo "FAIL bss_sens_quick" | tee $(RESULTS)/bss_sens_quick.result; fi
 
-bss-top-%: $(BUILD)/vl/bss_top/Vtb
+bss-top-%: $(call expected,bss_top_%) $(BUILD)/vl/bss_top/Vtb
 	$(call run_test,bss_top_$*,$(BUILD)/vl/bss_top/Vtb,$(word 2,$(subst :, ,$(filter $*:%,$(BSS_TOP_TESTS)))))
 
 summary:
-	@cat $(RESULTS)/*.result 2>/dev/null | awk '\
+	@{ for expected in $(RESULTS)/*.expected; do \
+	    test -f "$$expected" && test ! -f "$${expected%.expected}.result" \
+	      && echo "MISSING $$(basename "$$expected" .expected)"; \
+	  done; cat $(RESULTS)/*.result 2>/dev/null; } | awk '\
 	  $$1 == "PASS" { pass++ } $$1 == "FAIL" { fail++; print "failed: " $$2 } \
+	  $$1 == "MISSING" { fail++; print "failed: " $$2 " no result" } \
 	  $$1 == "KNOWN" { known++; print "known issue: " $$2 } \
 	  $$1 == "WAIVED" { print "waived: " $$0 } \
 	  END { if (known > 0) printf "%d known issues failed as listed in dv/known_issues.txt\n", known; \
@@ -440,3 +458,6 @@ include dv/bler.mk
 include dv/bpd_rate.mk
 include dv/bss_sens.mk
 include formal/formal.mk
+
+# The coverage runs are named in dv/coverage.mk, so this comes after it
+ci-coverage: $(call expected,$(foreach block,$(COV_BLOCKS),coverage_$(block) $(COV_RUNS_$(block))))

@@ -462,7 +462,9 @@ tests, each also counted as a test) and the mutants, and for the SSB
 synchronizer lint, elaboration, the Python self test, its unit and top-level
 tests, a short sensitivity run on the RTL and its mutants. Coverage, formal
 proofs and the team simulator's runs of the SSB synchronizer come with its
-closure. It ends with a line `N passed, M failed`.
+closure. It ends with a line `N passed, M failed`. There and in `make test`,
+a test or check that writes no result, for example because its testbench does
+not build, counts as failed.
 Other targets:
 
 | Target | What it does |
