@@ -403,7 +403,8 @@ an FFT ending reaches the SSS 2 cycles later, and the DMRS starts 1 cycle after
 the SSS ends. The worst flush (four records queued and 19 to end) sent its
 last FLUSHED record 45 cycles after the CMD write in the unit test.
 
-``bss_regs`` answers every access without wait states. A commit's active copy
+``bss_regs`` answers every access without wait states and holds ``pready``
+low in reset, where the access decode is gated off. A commit's active copy
 and generation are visible from the cycle after the write.
 
 Budgets

@@ -45,7 +45,7 @@ pwdata              in     32     APB4 write data
 pstrb               in     4      APB4 write strobes
 pprot               in     3      APB4 protection, ignored
 prdata              out    32     APB4 read data
-pready              out    1      APB4 ready, always high
+pready              out    1      APB4 ready, low in reset
 pslverr             out    1      APB4 error
 irq                 out    1      interrupt, level, active high
 ==================  =====  =====  ===================================================
@@ -53,13 +53,16 @@ irq                 out    1      interrupt, level, active high
 Reset
 ~~~~~
 
-While ``rst_n`` is low, ``s_axis_tready`` and ``m_axis_tvalid`` are low and
-APB accesses are ignored (``pready`` stays high, ``prdata`` and ``pslverr``
-are zero). Reset ends every candidate and job without a record, empties the
-input FIFO, the candidate queue and the record queue, returns every register
-to its reset value and the sample time to zero. The first sample accepted
-after reset has sample index 0 and starts a segment. Every port accepts a
-transfer in the first cycle after ``rst_n`` rises.
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``pready`` and
+``irq`` are low and ``prdata`` and ``pslverr`` are zero, so no port accepts a
+transfer and no APB access completes. An APB access held through a reset
+completes in the first cycle after ``rst_n`` rises, on the reset state. A read
+then returns the reset value (0x0009_0872 for CFG), and a write takes effect
+as any write in that cycle. Reset ends every candidate and job without a
+record, empties the input FIFO, the candidate queue and the record queue,
+returns every register to its reset value and the sample time to zero. The
+first sample accepted after reset has sample index 0 and starts a segment.
+Every port accepts a transfer in the first cycle after ``rst_n`` rises.
 
 Sample input
 ------------
@@ -489,12 +492,13 @@ Registers
 ---------
 
 All registers are 32 bits wide. Accesses complete with no wait states, so
-``pready`` is high in every access phase. Reads and writes take effect in the
-access phase. Writes honour ``pstrb`` per byte. An access to an address not in
-the table completes with ``pslverr`` high, returns zero and changes nothing. A
-write to a read-only register also completes with ``pslverr`` high and changes
-nothing. Reads of write-only registers return zero without error. Bits that a
-table does not list read as zero and ignore writes.
+``pready`` is high in every cycle in which ``rst_n`` is high. Reads and writes
+take effect in the access phase. Writes honour ``pstrb`` per byte. An access
+to an address not in the table completes with ``pslverr`` high, returns zero
+and changes nothing. A write to a read-only register also completes with
+``pslverr`` high and changes nothing. Reads of write-only registers return
+zero without error. Bits that a table does not list read as zero and ignore
+writes.
 
 =======  ============  ======  =================================================
 Offset   Name          Access  Contents

@@ -1,8 +1,8 @@
 // APB4 registers, configuration commit, counters and interrupt of the SSB synchronizer.
-// The slave never waits, and every access acts in its access phase. A commit
-// checks the shadow configuration and copies it to the active one in the cycle
-// of the CMD write. The counters and the interrupt bits follow the event
-// pulses of the other units.
+// The slave has no wait states, and pready is low only in reset, so an access
+// held through a reset completes in the first cycle after it. A commit checks
+// the shadow configuration and copies it to the active one in the cycle of the
+// CMD write. The counters and interrupt bits follow the event pulses of the other units.
 `include "bss_defs.vh"
 
 module bss_regs (
@@ -90,7 +90,7 @@ module bss_regs (
   wire access = rst_n && psel && penable;
   wire [ADDR_W-1:0] word_addr = {paddr[ADDR_W-1:2], 2'b00};
 
-  assign pready = 1'b1;
+  assign pready = rst_n;
 
   // Address decode
   reg [1:0] kind;

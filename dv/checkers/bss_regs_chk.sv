@@ -32,9 +32,13 @@ module bss_regs_chk (
   wire read_access = psel && penable && !pwrite;
 
   // APB
-  a_pready :
-  assert property (@(posedge clk) pready)
-  else $error("%m: pready low");
+  a_pready_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !pready)
+  else $error("%m: pready high in reset");
+
+  a_pready_out_of_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_n |-> pready)
+  else $error("%m: pready low out of reset");
 
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> prdata == 32'd0 && !pslverr

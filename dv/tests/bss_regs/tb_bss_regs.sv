@@ -294,6 +294,12 @@ module tb_bss_regs;
 
   localparam int CYCLES = 200_000;
 
+  // Transfers held through reset
+  localparam bit [11:0] ADDR_CFG = 12'h020;
+  localparam bit [31:0] CFG_RESET = 32'h0009_0872;
+  localparam bit [31:0] CFG_WRITTEN = 32'h0005_1f01;
+  localparam int RESET_CYCLES = 2;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   now = 0;
@@ -372,6 +378,11 @@ module tb_bss_regs;
   bit [3:0] next_strb;
   int event_rate = 20;
   bit [47:0] time_now;
+
+  // APB response of the last cycle run
+  bit [31:0] seen_prdata;
+  bit seen_pready;
+  bit seen_pslverr;
 
   // Scripted transfers run ahead of random ones
   typedef struct {
@@ -464,9 +475,10 @@ module tb_bss_regs;
         apb_phase = 1;
       end
     end else begin
+      // pready is low in reset, so the master holds the access phase
       s.psel = 1;
       s.penable = 1;
-      apb_phase = 0;
+      apb_phase = reset_now ? 1 : 0;
     end
     if (s.psel) begin
       s.pwrite = next_write;
@@ -502,7 +514,7 @@ module tb_bss_regs;
     bit [31:0] exp_prdata;
     bit exp_pslverr;
     model.outputs(s, exp_prdata, exp_pslverr);
-    if (pready !== 1'b1) fail("pready low");
+    if (pready !== s.rst_n) fail($sformatf("pready %b with rst_n %b", pready, s.rst_n));
     if (prdata !== exp_prdata)
       fail($sformatf(
            "prdata %h, expected %h (addr %h write %0d)", prdata, exp_prdata, s.paddr, s.pwrite));
@@ -522,6 +534,19 @@ module tb_bss_regs;
     end
   endtask
 
+  // One cycle: drive, compare, sample the APB response and step the model
+  task automatic run_cycle(Stimulus s);
+    drive(s);
+    #1;
+    check(s);
+    seen_prdata  = prdata;
+    seen_pready  = pready;
+    seen_pslverr = pslverr;
+    @(posedge clk);
+    model.step(s);
+    now++;
+  endtask
+
   task automatic run_cycles(int count, int reset_at);
     for (int i = 0; i < count; i++) begin
       Stimulus s;
@@ -529,13 +554,63 @@ module tb_bss_regs;
       s = make_stimulus(i < reset_at, i == reset_at - 1);
       if (!s.rst_n && s.psel && s.penable) reset_accesses++;
       if (i == reset_at && s.psel && s.penable) first_cycle_accesses++;
-      drive(s);
-      #1;
-      check(s);
-      @(posedge clk);
-      model.step(s);
-      now++;
+      run_cycle(s);
     end
+  endtask
+
+  // One directed cycle with every event input quiet
+  task automatic apb_cycle(bit reset_now, bit select, bit enable, bit write, bit [11:0] addr,
+                           bit [31:0] wdata);
+    Stimulus s = new();
+    s.rst_n = !reset_now;
+    s.psel = select;
+    s.penable = enable;
+    s.pwrite = write;
+    s.paddr = addr;
+    s.pwdata = wdata;
+    s.pstrb = write ? 4'hf : 4'h0;
+    s.sample_time = time_now;
+    @(negedge clk);
+    run_cycle(s);
+  endtask
+
+  // Setup, then access phases until pready, with rst_n low in the first
+  // reset_cycles of them. completed counts the access phases from 1, and is 0
+  // if pready never came.
+  task automatic apb_transfer(bit write, bit [11:0] addr, bit [31:0] wdata, int reset_cycles,
+                              output bit [31:0] data, output bit error, output int completed);
+    completed = 0;
+    apb_cycle(0, 1, 0, write, addr, wdata);
+    do begin
+      completed++;
+      apb_cycle(completed <= reset_cycles, 1, 1, write, addr, wdata);
+    end while (!seen_pready && completed < reset_cycles + 4);
+    if (!seen_pready) completed = 0;
+    data  = seen_prdata;
+    error = seen_pslverr;
+    apb_cycle(0, 0, 0, 0, 12'h000, 32'h0);
+  endtask
+
+  // A read and a write of CFG held through a two-cycle reset
+  task automatic held_through_reset();
+    bit [31:0] data;
+    bit error;
+    int completed;
+
+    apb_transfer(1, ADDR_CFG, CFG_WRITTEN, 0, data, error, completed);
+
+    apb_transfer(0, ADDR_CFG, 32'h0, RESET_CYCLES, data, error, completed);
+    if (completed != RESET_CYCLES + 1 || error)
+      fail($sformatf("held read ended in access cycle %0d, pslverr %b", completed, error));
+    if (data !== CFG_RESET)
+      fail($sformatf("held read returned CFG %h, expected %h", data, CFG_RESET));
+
+    apb_transfer(1, ADDR_CFG, CFG_WRITTEN, RESET_CYCLES, data, error, completed);
+    if (completed != RESET_CYCLES + 1 || error)
+      fail($sformatf("held write ended in access cycle %0d, pslverr %b", completed, error));
+    apb_transfer(0, ADDR_CFG, 32'h0, 0, data, error, completed);
+    if (data !== CFG_WRITTEN)
+      fail($sformatf("CFG %h after a write held through reset, expected %h", data, CFG_WRITTEN));
   endtask
 
   function automatic void add(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
@@ -578,6 +653,7 @@ module tb_bss_regs;
       @(negedge clk);
       rst_n = 0;
     end
+    held_through_reset();
     apb_phase = 0;
     run_cycles(400, 6);
 
