@@ -117,15 +117,35 @@ Correlator
 ~~~~~~~~~~
 
 For each N\ :sub:`ID`\ :sup:`(2)` = u in 0 to 2 there are 128 complex taps
-q\ :sub:`u`\ (k), each part in −3 to 3, listed in the table
-``bss_pss_taps`` of the constant tables. They are the PSS useful part as the
+q\ :sub:`u`\ (k), each part in −3 to 3. They are the PSS useful part as the
 half-band filter passes it, taken at every other sample of the 256-point grid
 and quantized, with a tap energy of 764 to 767. Their loss against an
 unquantized correlation with the filtered PSS is 0.11 to 0.13 dB, and the
 filter costs about 0.4 dB against a correlation over all 256 unfiltered
-samples (both in white noise). At every sample n, the lag n, the block forms
-the two half correlations and the window energy of the 128 filtered samples
-two apart that end at n::
+samples (both in white noise).
+
+The taps of one sequence form a 768-bit word. Bits 6k+2:6k hold the real part
+and bits 6k+5:6k+3 the imaginary part of q\ :sub:`u`\ (k), both two's
+complement. The words are given in hex with the most significant digit first,
+so q\ :sub:`u`\ (127) comes first and q\ :sub:`u`\ (0) last::
+
+    N_ID2 = 0  492491151e97c2e3 5728bffdebb47a2b 8a7739fe48342c29 29814e37ebc83761
+               58396fc17c11c0c7 ddfae072e8048547 d78058ec720a5cd4 401c1bc13f6fa815
+               6f787cef7e168e99 402f7826ff97648e 8ac4b28d3fbeb7f5 e4372b1171cb2c80
+
+    N_ID2 = 1  1b12be419602c424 96370a32c02fee45 2fefa494f25d16b0 3f91c5e87e331b8c
+               93e31c05073a37f6 81c8efaa42c46f87 38644264a2f81d83 5761304541123348
+               81932072851c9fd0 ab1dd2cf965f3f2c 5e3c2412610f76c8 2442a29c0ee91187
+
+    N_ID2 = 2  c4647bc90fa8c4ee 46c3ec0f5512cf7b e37920229f458dfe 14e7f8d95457552f
+               c0eff176fbfc921c f2fa296c00795203 e35b80436e8aeff1 f248f39614f2c03f
+               2d77c75588bfe14e 5e8c6fe82e09f4eb bfef1d7f40e40627 e4583b048bc46440
+
+For example, the word of N\ :sub:`ID`\ :sup:`(2)` = 1 ends in hex 87, so
+q\ :sub:`1`\ (0) = −1.
+
+At every sample n, the lag n, the block forms the two half correlations and
+the window energy of the 128 filtered samples two apart that end at n::
 
     C1_u(n) = sum over k = 0..63   of y(n − 254 + 2k) · conj(q_u(k))
     C2_u(n) = sum over k = 64..127 of y(n − 254 + 2k) · conj(q_u(k))
