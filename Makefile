@@ -147,7 +147,8 @@ BSS_TOP_TESTS := \
   clear:+test=clear \
   irq:+test=irq \
   reset_phases:+test=reset_phases \
-  reset_early:+test=reset_early
+  reset_early:+test=reset_early \
+  reset_apb:+test=reset_apb
 
 # Units whose mutants run in CI
 MUTANT_UNITS := scd list ingest rrc mask post seq regs

@@ -187,6 +187,12 @@ reset_phases       reset while samples stream, a job reads, the back end works
                    first cycle after it
 reset_early        a PSS 5 to 16 samples after reset with a = 17, so the window
                    reaches before sample 0
+reset_apb          reads and writes held by the master through resets of 1, 2,
+                   5 and 16 cycles, also with the setup phase in reset, on CFG,
+                   T_SSS, VERSION, STATUS, IRQ_ENABLE, CNT_SAMPLES,
+                   CNT_DETECTED and CNT_CAND: ``pready`` low in every reset
+                   cycle, and the access complete in the first cycle after it
+                   on the reset state
 =================  ==========================================================
 
 Every APB read of every test is checked against the ledger to the cycle, with

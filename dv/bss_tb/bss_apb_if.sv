@@ -23,14 +23,15 @@ interface bss_apb_if (
   clocking drv_cb @(posedge clk);
     default input #1step output #1;
     output psel, penable, pwrite, paddr, pwdata, pstrb, pprot;
-    input prdata, pready, pslverr;
+    input prdata, pready, pslverr, rst_n;
   endclocking
 
+  // pready in reset is checked by the reset_apb test, which holds accesses through it
   a_reset_response :
-  assert property (@(posedge clk) !rst_n |-> pready && prdata == 32'h0 && !pslverr)
+  assert property (@(posedge clk) !rst_n |-> prdata == 32'h0 && !pslverr)
   else begin
     failures++;
-    $error("%m: APB response in reset is not ready with zero data");
+    $error("%m: APB response in reset is not zero data without error");
   end
 
   a_no_wait_states :

@@ -273,6 +273,26 @@ package bss_tb_pkg;
       lock.put();
     endtask
 
+    // Access that the master abandons after limit wait states, as one that is reset itself would
+    task try_access(bit write, bit [11:0] addr, bit [31:0] wdata, int limit, output bit done);
+      lock.get();
+      @(vif.drv_cb);
+      vif.drv_cb.psel <= 1'b1;
+      vif.drv_cb.penable <= 1'b0;
+      vif.drv_cb.pwrite <= write;
+      vif.drv_cb.paddr <= addr;
+      vif.drv_cb.pwdata <= write ? wdata : 32'h0;
+      vif.drv_cb.pstrb <= write ? 4'hF : 4'h0;
+      vif.drv_cb.pprot <= 3'(addr);
+      @(vif.drv_cb);
+      vif.drv_cb.penable <= 1'b1;
+      @(vif.drv_cb);
+      for (int waited = 0; vif.drv_cb.pready !== 1'b1 && waited < limit; waited++) @(vif.drv_cb);
+      done = vif.drv_cb.pready === 1'b1;
+      idle();
+      lock.put();
+    endtask
+
     task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
       bit [31:0] rdata;
       bit err;

@@ -249,6 +249,7 @@ package bss_test_pkg;
         "irq": test_irq();
         "reset_phases": test_reset_phases();
         "reset_early": test_reset_early();
+        "reset_apb": test_reset_apb();
         default: $fatal(1, "unknown test %s", name);
       endcase
       if (name != "model") begin
@@ -1787,12 +1788,16 @@ package bss_test_pkg;
       wait_sent();
       samples.abort = 0;
 
-      // A sample offered and registers written through reset must leave no trace
+      // A sample offered and registers written in reset must leave no trace. The writes are
+      // given up in their first access cycle, because pready can be low in reset.
       sample_vif.drv_cb.tvalid <= 1'b1;
       sample_vif.drv_cb.tdata <= rng.word();
-      apb.write(`BSS_REG_T_DMRS, rng.word());
-      apb.write(`BSS_REG_IRQ_ENABLE, 32'hFF);
-      apb.write(`BSS_REG_CMD, 32'h7);
+      begin
+        bit done;
+        apb.try_access(1'b1, `BSS_REG_T_DMRS, rng.word(), 0, done);
+        apb.try_access(1'b1, `BSS_REG_IRQ_ENABLE, 32'hFF, 0, done);
+        apb.try_access(1'b1, `BSS_REG_CMD, 32'h7, 0, done);
+      end
       cycles(hold);
       apb.lock.get();
       apb_vif.drv_cb.psel <= 1'b1;
@@ -1886,6 +1891,154 @@ package bss_test_pkg;
         expect_found(cells, 8);
       end
     endtask
+
+    // One APB access that the master holds through a reset. Edge 0 is the setup phase and the
+    // access phase starts at edge 1. The reset covers edges reset_at to reset_at + hold - 1, with
+    // reset_at at most 1, so the access can complete only after it.
+    task held_access(string what, bit write, bit [11:0] addr, bit [31:0] wdata, int reset_at, int hold,
+                     output bit [31:0] rdata, output bit err);
+      int first = (reset_at < 0) ? reset_at : 0;
+      int want = (reset_at + hold > 1) ? reset_at + hold : 1;
+      int done_at = -1000, high = 0, bad_reset = 0;
+      rdata = 0;
+      err = 0;
+      apb.lock.get();
+      @(apb_vif.drv_cb);
+      for (int e = first; e <= want + 1; e++) begin
+        bit in_reset = e >= reset_at && e < reset_at + hold;
+        sys_vif.drv_cb.rst_drive_n <= !in_reset;
+        if (e >= 0 && done_at < -999) begin
+          apb_vif.drv_cb.psel <= 1'b1;
+          apb_vif.drv_cb.penable <= e >= 1;
+          apb_vif.drv_cb.pwrite <= write;
+          apb_vif.drv_cb.paddr <= addr;
+          apb_vif.drv_cb.pwdata <= write ? wdata : 32'h0;
+          apb_vif.drv_cb.pstrb <= write ? 4'hF : 4'h0;
+          apb_vif.drv_cb.pprot <= 3'h0;
+        end else apb.idle();
+        @(apb_vif.drv_cb);
+        if (apb_vif.drv_cb.rst_n !== !in_reset) bad_reset++;
+        if (in_reset && apb_vif.drv_cb.pready !== 1'b0) high++;
+
+        // The master takes the first ready access cycle, in reset or not
+        if (e >= 1 && done_at < -999 && apb_vif.drv_cb.pready === 1'b1) begin
+          done_at = e;
+          rdata = apb_vif.drv_cb.prdata;
+          err = apb_vif.drv_cb.pslverr;
+        end
+      end
+      apb.idle();
+      apb.lock.put();
+      samples.sent = 0;
+      check(bad_reset == 0, $sformatf("%s: testbench reset schedule off at %0d edges", what, bad_reset));
+      check(high == 0, $sformatf("%s: pready high in reset, in %0d of %0d reset cycles", what, high, hold));
+      if (done_at < -999) check(0, $sformatf("%s: access not completed in the two cycles after reset", what));
+      else if (done_at != want)
+        check(0, $sformatf("%s: access completed %s (prdata %08h pslverr %b), want the first cycle after reset",
+                           what, (done_at < reset_at + hold) ? $sformatf("in reset cycle %0d of %0d", done_at - reset_at + 1, hold) :
+                           $sformatf("%0d cycles after reset", done_at - reset_at - hold + 1), rdata, err));
+      $display("%s: reset at edges %0d to %0d, access completed at edge %0d, prdata %08h pslverr %b, pready high in %0d reset cycles",
+               what, reset_at, reset_at + hold - 1, done_at, rdata, err, high);
+    endtask
+
+    // Held read with its expected data and error
+    task held_read(string what, bit [11:0] addr, int reset_at, int hold, bit [31:0] want, bit want_err);
+      bit [31:0] v;
+      bit err;
+      held_access(what, 1'b0, addr, 32'h0, reset_at, hold, v, err);
+      check(v == want && err == want_err, $sformatf("%s: read %08h pslverr %b, want %08h pslverr %b", what, v,
+                                                    err, want, want_err));
+    endtask
+
+    // Held write, then a read back
+    task held_write(string what, bit [11:0] addr, bit [31:0] data, int reset_at, int hold, bit [31:0] want,
+                    bit want_err);
+      bit [31:0] v;
+      bit err;
+      held_access(what, 1'b1, addr, data, reset_at, hold, v, err);
+      check(err == want_err, $sformatf("%s: write pslverr %b, want %b", what, err, want_err));
+      apb.read(addr, v);
+      check(v == want, $sformatf("%s: reads back %08h after the write, want %08h", what, v, want));
+    endtask
+
+    // Traffic after a reset: a commit and one SSB that must be found
+    task reset_traffic(string what, int resets);
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      check(sb.resets == resets + 1, $sformatf("%s: ledger saw %0d resets, want 1", what, sb.resets - resets));
+      configure(st);
+      cells.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 400, 0.05, 900.0));
+      samples.send(build(cells, 1800, 30.0), 2);
+      drain();
+      expect_found(cells, 8);
+    endtask
+
+    // APB accesses held by the master through resets of several lengths and phases
+    task test_reset_apb();
+      int resets;
+      sb.max_errors = 200;
+      apb.write(`BSS_REG_CFG, 32'h0005_1F01);
+
+      // Read of CFG with the reset in its access phase, one, two and several cycles
+      foreach (reset_apb_holds[h]) begin
+        string what = $sformatf("read of CFG, %0d-cycle reset in the access phase", reset_apb_holds[h]);
+        resets = sb.resets;
+        apb.write(`BSS_REG_CFG, 32'h0005_1F01);
+        held_read(what, `BSS_REG_CFG, 1, reset_apb_holds[h], `BSS_RST_CFG, 1'b0);
+        reset_traffic(what, resets);
+      end
+
+      // Write of CFG held the same way
+      foreach (reset_apb_holds[h]) begin
+        string what = $sformatf("write of CFG, %0d-cycle reset in the access phase", reset_apb_holds[h]);
+        resets = sb.resets;
+        held_write(what, `BSS_REG_CFG, 32'h0005_1F01, 1, reset_apb_holds[h], 32'h0005_1F01, 1'b0);
+        reset_traffic(what, resets);
+      end
+
+      // Setup phase in reset: with the access phase in reset too, and as the last reset cycle
+      resets = sb.resets;
+      apb.write(`BSS_REG_CFG, 32'h0005_1F01);
+      held_read("read of CFG, setup in the first of 3 reset cycles", `BSS_REG_CFG, 0, 3, `BSS_RST_CFG, 1'b0);
+      reset_traffic("setup in the first reset cycle", resets);
+      resets = sb.resets;
+      held_write("write of T_SSS, setup in the third of 4 reset cycles", `BSS_REG_T_SSS, 32'h0000_1234, -2, 4,
+                 32'h0000_1234, 1'b0);
+      reset_traffic("setup inside the reset", resets);
+      resets = sb.resets;
+      apb.write(`BSS_REG_CFG, 32'h0005_1F01);
+      held_read("read of CFG, setup in the last of 3 reset cycles", `BSS_REG_CFG, -2, 3, `BSS_RST_CFG, 1'b0);
+      reset_traffic("setup in the last reset cycle", resets);
+
+      // Read-only registers, and a write to one
+      resets = sb.resets;
+      held_read("read of VERSION", `BSS_REG_VERSION, 1, 2, `BSS_VERSION_VALUE, 1'b0);
+      reset_traffic("read of VERSION", resets);
+      resets = sb.resets;
+      held_write("write of VERSION", `BSS_REG_VERSION, 32'h1234_5678, 1, 3, `BSS_VERSION_VALUE, 1'b1);
+      reset_traffic("write of VERSION", resets);
+      resets = sb.resets;
+      held_read("read of STATUS", `BSS_REG_STATUS, 1, 2, 32'h0, 1'b0);
+      reset_traffic("read of STATUS", resets);
+
+      // Counters that the traffic before the reset has moved
+      resets = sb.resets;
+      held_read("read of CNT_SAMPLES", `BSS_REG_CNT_SAMPLES, 1, 4, 32'h0, 1'b0);
+      reset_traffic("read of CNT_SAMPLES", resets);
+      resets = sb.resets;
+      held_read("read of CNT_DETECTED", `BSS_REG_CNT_DETECTED, 1, 2, 32'h0, 1'b0);
+      reset_traffic("read of CNT_DETECTED", resets);
+
+      // Writes that the first cycle after reset takes like any other
+      resets = sb.resets;
+      held_write("write of IRQ_ENABLE", `BSS_REG_IRQ_ENABLE, 32'h0000_00FF, 1, 2, 32'h0000_00FF, 1'b0);
+      reset_traffic("write of IRQ_ENABLE", resets);
+      resets = sb.resets;
+      held_write("write of CNT_CAND", `BSS_REG_CNT_CAND, 32'h0000_0001, 1, 2, 32'h0, 1'b1);
+      reset_traffic("write of CNT_CAND", resets);
+    endtask
+
+    int reset_apb_holds[4] = '{2, 1, 5, 16};
 
     // A PSS within the first 17 samples after reset, its window reaching before index 0
     task test_reset_early();
