@@ -148,6 +148,7 @@ BSS_TOP_TESTS := \
   irq:+test=irq \
   reset_phases:+test=reset_phases \
   reset_early:+test=reset_early \
+  flush_grid:+test=flush_grid \
   reset_apb:+test=reset_apb
 
 # Units whose mutants run in CI

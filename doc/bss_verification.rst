@@ -187,6 +187,12 @@ reset_phases       reset while samples stream, a job reads, the back end works
                    first cycle after it
 reset_early        a PSS 5 to 16 samples after reset with a = 17, so the window
                    reaches before sample 0
+flush_grid         the flush write swept one cycle at a time from 280 to 1,250
+                   cycles after the job's last window sample, over the SSS and
+                   DMRS stages to past the record, each from reset and followed
+                   by a second SSB that must end DETECTED. The grid checker,
+                   bound in the top-level testbench, fails any read of a half
+                   that has been given back
 reset_apb          reads and writes held by the master through resets of 1, 2,
                    5 and 16 cycles, also with the setup phase in reset, on CFG,
                    T_SSS, VERSION, STATUS, IRQ_ENABLE, CNT_SAMPLES,

@@ -249,6 +249,7 @@ package bss_test_pkg;
         "irq": test_irq();
         "reset_phases": test_reset_phases();
         "reset_early": test_reset_early();
+        "flush_grid": test_flush_grid();
         "reset_apb": test_reset_apb();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -1369,6 +1370,112 @@ package bss_test_pkg;
         expect_ending(cells[0], `BSS_ST_FLUSHED, "job waiting for samples");
         expect_ending(cells[1], `BSS_ST_DETECTED, "SSB after the flush");
       end
+    endtask
+
+    // Flush swept over the back end of one job, each write from reset and followed by a second SSB
+    task test_flush_grid();
+      bss_setup_t st = setup_default();
+      bss_cell cells[$];
+      bss_stream s;
+      int first = 280, last = 1250, step = 1;
+      int boundary = -1000, points = 0, flushed = 0;
+      void'($value$plusargs("flush_first=%d", first));
+      void'($value$plusargs("flush_last=%d", last));
+      void'($value$plusargs("flush_step=%d", step));
+      max_cycles = 64'd20_000_000;
+      sink.stall_pct = 0;
+
+      // One stream for every point, so that only the write moves
+      cells.push_back(make_cell(321, 6, 400, 0.1, 1000.0));
+      s = build(cells, 1700, 30.0);
+
+      // First the write in the cycle after the last of the 1,700 samples
+      flush_grid_point(st, cells[0], s, -1, boundary, flushed);
+      points++;
+      for (int d = first; d <= last; d += step) begin
+        flush_grid_point(st, cells[0], s, d, boundary, flushed);
+        points++;
+      end
+      $display("flush_grid: %0d points from %0d to %0d cycles after the job's last window sample, %0d FLUSHED, first unflushed write at %0d",
+               points, first, last, flushed, boundary);
+      check(flushed > 0, "flush_grid: no point ended FLUSHED");
+    endtask
+
+    task flush_grid_point(bss_setup_t st, bss_cell ssb, bss_stream s, int delay, inout int boundary,
+                          inout int flushed);
+      bss_cell later[$];
+      bss_cand_t c;
+      longint last_read, target, at, offset, done_at;
+      int i;
+
+      // Clean start
+      sys_vif.drv_cb.rst_drive_n <= 1'b0;
+      cycles(4);
+      sys_vif.drv_cb.rst_drive_n <= 1'b1;
+      cycles(2);
+      samples.sent = 0;
+      apb.write(`BSS_REG_IRQ_ENABLE, rng.word() & 32'hFF);
+      configure(st);
+
+      send_background(s, 2);
+      while (sb.model.cands.size() == 0 && sending) cycles(1);
+      if (sb.model.cands.size() == 0) begin
+        check(0, "flush_grid: the SSB gave no candidate");
+        wait_sent();
+        return;
+      end
+      c = sb.model.cands[0];
+      last_read = sb.model.wstart(c) + 1077;
+      while (sb.model.count() <= last_read) cycles(1);
+
+      // The write lands four cycles after the call
+      if (delay < 0) target = sb.accept_cycle[last_read] + 2 * (s.size() - 1 - last_read) + 1;
+      else target = sb.accept_cycle[last_read] + delay;
+      while (cycle < target - 4) cycles(1);
+      apb.write(`BSS_REG_CMD, 32'h2);
+
+      // The monitor can run after the driver at one edge, so the ledger is read a cycle later
+      cycles(1);
+      at = sb.flush_cycles[sb.flush_cycles.size() - 1];
+      offset = at - sb.accept_cycle[last_read];
+      poll_flush_done(at, done_at);
+      wait_sent();
+      if (delay < 0)
+        check(at == sb.accept_cycle[s.size() - 1] + 1,
+              $sformatf("flush_grid: testbench wrote CMD %0d cycles after the last sample, not in the cycle after it",
+                        at - sb.accept_cycle[s.size() - 1]));
+      drain();
+      report_flushes(done_at);
+
+      i = record_of(ssb.index, ssb.nid % 3);
+      if (i < 0) check(0, $sformatf("flush_grid: write %0d cycles after the last window sample, no record", offset));
+      else begin
+        $display("flush_grid: write %0d cycles after the job's last window sample (%0d after the last sample), record %s",
+                 offset, at - sb.accept_cycle[s.size() - 1], status_name(status_of(i)));
+        if (status_of(i) == `BSS_ST_FLUSHED) begin
+          flushed++;
+          check(boundary < -999 || delay < 0,
+                $sformatf("flush_grid: write %0d cycles after the last window sample flushed, though one at %0d found the record gone",
+                          offset, boundary));
+        end else begin
+          check(status_of(i) == `BSS_ST_DETECTED,
+                $sformatf("flush_grid: unflushed SSB ends %s", status_name(status_of(i))));
+          if (boundary < -999 && delay >= 0) boundary = int'(offset);
+        end
+      end
+
+      // A second SSB after the flush decodes normally. It starts early in its block, because the
+      // segment goes on. A candidate that its PBCH symbols raise near the end of the block waits
+      // for samples until the next reset, so only candidates with every sample in need a record.
+      later.push_back(make_cell(rng.range(0, 1007), rng.range(0, 7), 40, (rng.uniform() - 0.5) * 0.4,
+                                900.0));
+      samples.send(build(later, 1200, 30.0), 2);
+      drain();
+      expect_ending(later[0], `BSS_ST_DETECTED, "SSB after the flush");
+      check(sb.dropped.size() == 0, $sformatf("flush_grid: %0d candidates dropped", sb.dropped.size()));
+      check(sb.unmatched_complete() == 0,
+            $sformatf("flush_grid: %0d candidates with every sample in and no record", sb.unmatched_complete()));
+      finish();
     endtask
 
     // Records held until candidates drop and jobs overrun, then traffic resumes
