@@ -220,9 +220,7 @@ write with an ABORTED record:
 A job that has finished but whose record has not yet entered the record
 queue, such as a malformed job waiting behind an older job of its context, is
 ended ABORTED like any other. An abort that ends no job sets ABORT_DONE two
-cycles after the write. Every slot is freed once its record has left, its
-``tlast`` has passed and any dropped load that still reads its job buffer has
-finished, which takes at most 72 cycles.
+cycles after the write.
 
 The ABORTED records of one command leave in acceptance order, behind the
 context's records that were already queued. With ``m_axis_tready`` high, the
@@ -238,6 +236,15 @@ Records of other contexts already in the record queue are not reordered.
 An abort empties the context's period store when any job it ends carries the
 clear mark, and it invalidates the store slot of every job it ends (see
 below).
+
+Every slot is freed once its record has left, its ``tlast`` has passed and any
+dropped load that still reads its job buffer has finished. One slot is
+released per cycle, the lowest-numbered first, so a slot can be held up to
+three cycles longer. A load cannot be stopped once it has started and ends 74
+cycles later, and the job's record can leave as early as three cycles after
+the start, for example when the access cycle of the ABORT write is the load's
+first cycle. A slot is therefore released at most 76 cycles after the later of
+its record's handshake and the handshake of its ``tlast`` beat.
 
 When one CMD write sets more than one bit, the abort acts first, then the
 commit, then the flush.

@@ -60,7 +60,11 @@ module bpb_seq_chk (
   end
 
   localparam int SLOTS = `BPB_NUM_SLOTS;
-  localparam int RELEASE_LIMIT = 72;
+  // A dropped load that started in the access cycle of an ABORT write ends 74
+  // cycles later, 71 after the job's ABORTED record, and the slot is released
+  // two cycles after that. Up to three lower slots can win the one release a
+  // cycle first.
+  localparam int RELEASE_LIMIT = 76;
   localparam logic [2:0] HALF_FREE = 3'd0;
   localparam logic [2:0] HALF_LOADING = 3'd1;
   localparam logic [2:0] HALF_FULL = 3'd2;
@@ -85,6 +89,8 @@ module bpb_seq_chk (
   logic [         SLOTS-1:0] free_ready;
   logic [               3:0] free_wait_reg [SLOTS];
   logic [               6:0] hold_wait_reg [SLOTS];
+  logic [               6:0] longest_wait_reg;
+  logic [               6:0] longest_wait_next;
   logic [1:0][         2:0] half_state;
   logic                      older_waiting;
 
@@ -117,6 +123,22 @@ module bpb_seq_chk (
           !(load_busy_reg && int'(load_slot_reg) == s);
     end
   end
+
+  // Longest release wait of the run, kept over resets
+  initial longest_wait_reg = '0;
+
+  always_comb begin
+    longest_wait_next = longest_wait_reg;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (hold_wait_reg[s] > longest_wait_next) longest_wait_next = hold_wait_reg[s];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (armed) longest_wait_reg <= longest_wait_next;
+  end
+
+  final $display("bpb_seq_chk: longest slot release wait %0d cycles", longest_wait_reg);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
