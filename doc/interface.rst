@@ -59,10 +59,10 @@ periods with equal tags of one context are a whole number of SFN cycles apart
 and a tag difference of d means an SFN difference of 2d modulo 1024.
 
 A job is accepted with its first beat. The block then owns one of four job
-slots for it until its record has left the record queue. When no slot is free,
-``s_axis_tready`` is held low before a first beat. It is never lowered inside
-a job, so a job that has started always streams at the rate the upstream
-offers.
+slots for it until the slot is freed after its record has left the record queue
+(see Commit, flush and abort). When no slot is free, ``s_axis_tready`` is held
+low before a first beat. It is never lowered inside a job, so a job that has
+started always streams at the rate the upstream offers.
 
 A job is malformed when any of these holds:
 
@@ -219,8 +219,9 @@ write with an ABORTED record:
 
 A job that has finished but whose record has not yet entered the record
 queue, such as a malformed job waiting behind an older job of its context, is
-ended ABORTED like any other. An abort that ends no job sets ABORT_DONE two
-cycles after the write.
+ended ABORTED like any other. An abort that ends no job sets ABORT_DONE in
+the second cycle after the write's access cycle, so a read whose setup phase
+is the cycle after that sees it, and ``irq`` rises in that cycle.
 
 The ABORTED records of one command leave in acceptance order, behind the
 context's records that were already queued. With ``m_axis_tready`` high, the
@@ -238,13 +239,17 @@ clear mark, and it invalidates the store slot of every job it ends (see
 below).
 
 Every slot is freed once its record has left, its ``tlast`` has passed and any
-dropped load that still reads its job buffer has finished. One slot is
-released per cycle, the lowest-numbered first, so a slot can be held up to
-three cycles longer. A load cannot be stopped once it has started and ends 74
-cycles later, and the job's record can leave as early as three cycles after
-the start, for example when the access cycle of the ABORT write is the load's
-first cycle. A slot is therefore released at most 76 cycles after the later of
-its record's handshake and the handshake of its ``tlast`` beat.
+dropped load that still reads its job buffer has finished. It is released in
+the cycle after the record's handshake, in the second cycle after the handshake
+of the ``tlast`` beat or in the second cycle after the last cycle of the
+dropped load, whichever is latest, and it is free from the cycle after its
+release. One slot is released per cycle, the lowest-numbered first, so a slot
+can be held up to three cycles longer. A load cannot be stopped once it has
+started and ends 74 cycles later, and the job's record can leave as early as
+three cycles after the start, for example when the access cycle of the ABORT
+write is the load's first cycle. A slot is therefore released at most 76 cycles
+after the later of its record's handshake and the handshake of its ``tlast``
+beat.
 
 When one CMD write sets more than one bit, the abort acts first, then the
 commit, then the flush.
@@ -555,7 +560,7 @@ ABORT while the job's last pass completes           DECODED, CRC_FAIL or EXHAUST
 ABORT after the record is in the record queue       the record is sent unchanged
 Two command bits in one CMD write                   abort, then commit, then flush
 COMMIT or FLUSH in the cycle a record of the        the job still counts as in flight, so
-context leaves                                      the clear goes to the next job
+context leaves or in the cycle after                the clear goes to the next job
 CNT_CTRL clear in the cycle of a counter increment  the counter reads 1 afterwards
 IRQ_STATUS clear in the cycle the bit is set again  the bit stays set
 Shadow write in the cycle of a first beat           no effect on the job (it takes the
