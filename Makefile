@@ -49,7 +49,8 @@ TOP_TESTS := \
   retarget:+test=retarget+jobs=400 \
   known_unfrozen:+test=known_unfrozen \
   abort_ports:+test=abort_ports \
-  retarget_loss:+test=retarget_loss+jobs=300
+  retarget_loss:+test=retarget_loss+jobs=300 \
+  abort_load:+test=abort_load \
 
 # PDCCH decoder: unit tests (dv/tests/<name>/, top tb_<name>) and
 # top-level tests (dv/bpd_tb/, top tb_bpd_top), name then plusargs

@@ -14,6 +14,85 @@ package bpb_gap_pkg;
   localparam int ABORT_PORT_DEADLINE = 76;
   localparam int ABORT_STEP_DEADLINE = 12;
 
+  // Traffic shape of abort_load, times from the aborted job's first beat
+  class bpb_load_shape;
+    string name;
+    bpb_cfg_t cfg;
+    int stall_pct;
+    int other_gap;
+    bit other_first;
+    bpb_job_item earlier;
+    bpb_job_item job;
+    bpb_job_item other;
+
+    // Probe schedule of the run without an abort
+    longint loads[$];
+    longint rises[$];
+    longint falls[$];
+    int decoding[$];
+    longint record_at;
+
+    longint points[$];
+
+    int runs;
+    int aborted;
+    int unreached;
+    int meetings;
+    int in_other_decode;
+    int deadline_runs;
+    longint worst_record;
+    longint worst_record_at;
+    longint worst_free;
+    longint worst_free_low;
+    longint worst_free_at;
+    longint worst_wait;
+    longint worst_wait_low;
+    longint worst_wait_at;
+    longint worst_step;
+
+    function new(string shape_name, bpb_cfg_t shape_cfg);
+      name = shape_name;
+      cfg = shape_cfg;
+      other_gap = -1;
+      worst_record = -1;
+      worst_free = -1;
+      worst_wait = -1000000;
+      worst_step = -1;
+    endfunction
+
+    function void add_around(longint at, int reach);
+      for (longint t = at - longint'(reach); t <= at + longint'(reach); t++) add(t);
+    endfunction
+
+    function void add_spread(longint from, longint to, int count);
+      for (int i = 0; i < count; i++) add(from + (to - from) * (2 * i + 1) / (2 * count));
+    endfunction
+
+    function void add(longint at);
+      foreach (points[i]) if (points[i] == at) return;
+      points.push_back(at);
+    endfunction
+
+    // Decode interval of the aborted context's n-th pass
+    function int pass_interval(int n);
+      int seen;
+      seen = 0;
+      foreach (decoding[i]) begin
+        if (decoding[i] != job.ctx) continue;
+        if (seen == n) return i;
+        seen++;
+      end
+      return -1;
+    endfunction
+
+    function int passes();
+      int count;
+      count = 0;
+      foreach (decoding[i]) if (decoding[i] == job.ctx) count++;
+      return count;
+    endfunction
+  endclass
+
   class bpb_gap_env extends bpb_ctrl_env;
     // Abort figures per case
     string case_order[$];
@@ -36,6 +115,7 @@ package bpb_gap_pkg;
         "known_unfrozen": test_known_unfrozen();
         "abort_ports": test_abort_ports();
         "retarget_loss": test_retarget_loss();
+        "abort_load": test_abort_load();
         default: super.run_test(test);
       endcase
     endtask
@@ -697,6 +777,561 @@ package bpb_gap_pkg;
                 ));
       if (passes0[0] <= jobs / NUM_CTX)
         sb.fail("context 0 combined too little to populate its store");
+    endtask
+
+    // Aborts that meet a pass load
+
+    // Probe events of the current run
+    longint probe_loads[$];
+    int probe_load_ctxs[$];
+    longint probe_rises[$];
+    longint probe_falls[$];
+    bpb_decoder rank_decoder;
+
+    task watch_probes();
+      bit busy, busy_last, start;
+      int ctx;
+      busy_last = 0;
+      forever begin
+        @(probe_vif.mon_cb);
+        start = probe_vif.mon_cb.load_start;
+        ctx   = int'(probe_vif.mon_cb.load_ctx);
+        busy  = probe_vif.mon_cb.dec_busy;
+        // The monitor counts this edge in the same time step, so its count is
+        // read 1 ns later.
+        #1;
+        if (start) begin
+          probe_loads.push_back(sb.cycle);
+          probe_load_ctxs.push_back(ctx);
+        end
+        if (busy && !busy_last) probe_rises.push_back(sb.cycle);
+        if (!busy && busy_last) probe_falls.push_back(sb.cycle);
+        busy_last = busy;
+      end
+    endtask
+
+    // Context decoding at an edge, or -1. Each rise of dec_busy belongs to
+    // the oldest load not yet decoded.
+    function int decoding_at(longint cycle);
+      for (int i = probe_rises.size() - 1; i >= 0; i--) begin
+        if (probe_rises[i] > cycle) continue;
+        if (i < probe_falls.size() && probe_falls[i] <= cycle) return -1;
+        return i < probe_load_ctxs.size() ? probe_load_ctxs[i] : -1;
+      end
+      return -1;
+    endfunction
+
+    function bit load_seen(int ctx, longint cycle);
+      foreach (probe_loads[i]) if (probe_loads[i] == cycle && probe_load_ctxs[i] == ctx) return 1;
+      return 0;
+    endfunction
+
+    // Model rank of the first path passing its CRC
+    function int crc_rank(bpb_job_item item, bpb_cfg_t cfg, int nu);
+      bpb_model_job job;
+      if (rank_decoder == null) rank_decoder = new();
+      job = new();
+      job.cfg = cfg;
+      for (int b = 0; b < BEATS; b++) job.beats[b] = item.beats[b];
+      rank_decoder.load_soft(job);
+      rank_decoder.current_period(int'(cfg.cell_id), nu);
+      for (int j = 0; j < N; j++) rank_decoder.scl.chan[j] = rank_decoder.cur[j];
+      bpb_decoder::frozen_known(job, int'(cfg.cell_id), 0, 0, rank_decoder.scl.frz_known,
+                                rank_decoder.scl.frz_value);
+      rank_decoder.scl.list_size = int'(cfg.lsize);
+      rank_decoder.scl.decode();
+      for (int r = 0; r < rank_decoder.scl.rank_count; r++) begin
+        bit [55:0] c;
+        c = bpb_code::from_decoder_order(rank_decoder.scl.rank_bits[r]);
+        if (bpb_code::crc24c(c[31:0]) == c[55:32]) return r;
+      end
+      return -1;
+    endfunction
+
+    // The load that meets the write is the job's third, and it starts once
+    // the first pass has checked its paths in rank order. The job is drawn
+    // until the model puts the first path passing its CRC third.
+    function bpb_job_item meeting_job(bpb_cfg_t cfg);
+      for (int draw = 0; draw < 4000; draw++) begin
+        bpb_job_item item;
+        item = bpb_job_item::coded(1, 60, int'(cfg.cell_id), 8, 0, $urandom, 8.0, 21.0);
+        if (crc_rank(item, cfg, 0) == 2) begin
+          item.origin = {item.origin, $sformatf(", draw %0d", draw)};
+          return item;
+        end
+      end
+      sb.fail("no job found whose first pass passes its CRC on the third path");
+      return bpb_job_item::coded(1, 60, int'(cfg.cell_id), 8, 0, $urandom, 8.0, 21.0);
+    endfunction
+
+    // Latest record or tlast of the aborted jobs
+    function longint release_reference(bpb_load_shape s, int index);
+      bpb_job_item items[3];
+      longint latest;
+      int id;
+      id = sb.model.abort_log[index].id;
+      items[0] = s.earlier;
+      items[1] = s.job;
+      items[2] = s.other;
+      latest = -1;
+      foreach (items[i]) begin
+        bpb_model_job job;
+        if (items[i] == null || items[i].job == null || items[i].job.abort_id != id) continue;
+        job = items[i].job;
+        if (!job.ended || !job.tlast_seen) return -1;
+        if (job.record_cycle > latest) latest = job.record_cycle;
+        if (job.tlast_cycle > latest) latest = job.tlast_cycle;
+      end
+      return latest;
+    endfunction
+
+    // Context's slot still shown owned
+    function bit shows_owned(bit [31:0] value, int ctx, longint cycle);
+      int others;
+      if (value[ctx]) return 1;
+      others = 0;
+      foreach (sb.model.owners[i])
+      if (sb.model.owners[i].ctx != ctx && sb.model.slot_state(sb.model.owners[i], cycle) != 0)
+        others++;
+      return $countones(value[11:8]) > others;
+    endfunction
+
+    // ABORT write `edges` edges from now, then BUSY polled back to back.
+    // Once the aborted records and tlasts are out, one idle cycle may be put
+    // in so that a read lands on the last cycle of the release bound, because
+    // reads two cycles apart could otherwise straddle it.
+    task abort_and_poll(bpb_load_shape s, int index, longint edges, output longint free_at,
+                        output longint owned_at, output longint ref_at);
+      longint rel, target, write_at, lag;
+      int ctx;
+      ctx = s.job.ctx;
+      lag = bpb_model::RELEASE_LAG;
+      if (apb.busy || edges < 2) $fatal(1, "ABORT write %0d edges ahead cannot be placed", edges);
+      apb.busy = 1;
+      repeat (edges - 2) @(apb_vif.drv_cb);
+      apb_vif.drv_cb.psel <= 1'b1;
+      apb_vif.drv_cb.penable <= 1'b0;
+      apb_vif.drv_cb.pwrite <= 1'b1;
+      apb_vif.drv_cb.paddr <= ctx_reg(ctx, `BPB_CTX_CMD);
+      apb_vif.drv_cb.pwdata <= 32'h4;
+      apb_vif.drv_cb.pstrb <= 4'hF;
+      apb_vif.drv_cb.pprot <= 3'b000;
+      @(apb_vif.drv_cb);
+      apb_vif.drv_cb.penable <= 1'b1;
+      @(apb_vif.drv_cb);
+
+      rel = 0;
+      target = -1;
+      write_at = -1;
+      free_at = -1;
+      owned_at = -1;
+      ref_at = -1;
+      while (rel < 4000) begin
+        bit [31:0] value;
+        longint shown;
+        if (target > rel + 1 && (target - rel) % 2 == 1) begin
+          apb.idle();
+          @(apb_vif.drv_cb);
+          rel++;
+        end
+        apb_vif.drv_cb.psel <= 1'b1;
+        apb_vif.drv_cb.penable <= 1'b0;
+        apb_vif.drv_cb.pwrite <= 1'b0;
+        apb_vif.drv_cb.paddr <= `BPB_REG_BUSY;
+        apb_vif.drv_cb.pwdata <= '0;
+        apb_vif.drv_cb.pstrb <= '0;
+        @(apb_vif.drv_cb);
+        apb_vif.drv_cb.penable <= 1'b1;
+        @(apb_vif.drv_cb);
+        rel += 2;
+        value = apb_vif.drv_cb.prdata;
+        if (write_at < 0 && sb.model.abort_log.size() > index)
+          write_at = sb.model.abort_log[index].write_cycle;
+        if (write_at < 0) continue;
+        if (sb.model.abort_log[index].size == 0) break;
+
+        // Registers of the setup cycle
+        shown = rel - 2;
+        if (shows_owned(value, ctx, write_at + shown)) begin
+          owned_at = shown;
+          free_at  = -1;
+        end else if (free_at < 0) begin
+          free_at = shown;
+        end
+        if (ref_at < 0) begin
+          longint latest;
+          latest = release_reference(s, index);
+          if (latest >= 0) begin
+            ref_at = latest - write_at;
+            target = ref_at + lag + 2;
+          end
+        end
+        if (free_at >= 0 && ref_at >= 0 && (free_at <= ref_at + lag || owned_at >= ref_at + lag))
+          break;
+      end
+      apb.idle();
+      apb.busy = 0;
+    endtask
+
+    // One run from reset, with the write `at` cycles after the first beat,
+    // or a schedule run without a write when `at` is negative
+    task load_run(bpb_load_shape s, longint at);
+      bpb_job_item first, second;
+      longint start, free_at, owned_at, ref_at;
+      int ctx, index;
+      ctx = s.job.ctx;
+      reset_dut();
+      sink.stall_pct = s.stall_pct;
+      apb.write(ctx_reg(ctx, `BPB_CTX_NU), {24'b0, s.cfg.nu});
+      apb.write(ctx_reg(ctx, `BPB_CTX_CFG), cfg_word(s.cfg));
+      apb.commit(ctx);
+      if (s.earlier != null) begin
+        send_all(s.earlier);
+        drain_and_check();
+      end
+
+      first = s.other_first ? s.other : s.job;
+      second = s.other_first ? s.job : s.other;
+      start = longint'(s.other_first ? BEATS + s.other_gap : 1) + at;
+      index = sb.model.abort_log.size();
+      probe_loads.delete();
+      probe_load_ctxs.delete();
+      probe_rises.delete();
+      probe_falls.delete();
+      fork
+        begin
+          send_all(first);
+          if (second != null) begin
+            repeat (s.other_gap - 1) @(llr_vif.drv_cb);
+            send_all(second);
+          end
+        end
+        if (at >= 0) abort_and_poll(s, index, start, free_at, owned_at, ref_at);
+      join
+      drain_and_check();
+
+      if (first.job.tlast_cycle - first.job.accept_cycle != longint'(BEATS - 1) ||
+          (second != null && second.job.accept_cycle - first.job.tlast_cycle != longint'(s.other_gap)))
+        sb.fail($sformatf("%s: jobs not sent back to back as planned", s.name));
+      if (s.other != null) expect_status(s.other, END_DECODED, $sformatf("%s, other job", s.name));
+      if (at < 0) take_schedule(s);
+      else judge(s, at, index, free_at, owned_at, ref_at);
+    endtask
+
+    function void take_schedule(bpb_load_shape s);
+      longint first_beat;
+      first_beat = s.job.job.accept_cycle;
+      s.loads.delete();
+      s.rises.delete();
+      s.falls.delete();
+      s.decoding.delete();
+      if (probe_loads.size() != probe_rises.size() || probe_falls.size() != probe_rises.size()) begin
+        sb.fail($sformatf(
+                "%s: %0d loads for %0d decodes without an abort",
+                s.name,
+                probe_loads.size(),
+                probe_rises.size()
+                ));
+        return;
+      end
+      foreach (probe_rises[i]) begin
+        if (probe_loads[i] >= probe_rises[i])
+          sb.fail($sformatf("%s: load %0d started after its decode", s.name, i));
+        s.loads.push_back(probe_loads[i] - first_beat);
+        s.rises.push_back(probe_rises[i] - first_beat);
+        s.falls.push_back(probe_falls[i] - first_beat);
+        s.decoding.push_back(probe_load_ctxs[i]);
+      end
+      s.record_at = s.job.job.record_cycle - first_beat;
+      if (s.passes() == 0) sb.fail($sformatf("%s: no pass of context %0d decoded", s.name, s.job.ctx));
+      if (sb.verbose)
+        foreach (s.rises[i])
+        $display("%s: load of context %0d at %0d, decode %0d to %0d, record at %0d", s.name,
+                 s.decoding[i], s.loads[i], s.rises[i], s.falls[i], s.record_at);
+    endfunction
+
+    function void judge(bpb_load_shape s, longint at, int index, longint free_at,
+                        longint owned_at, longint ref_at);
+      bpb_abort_cmd cmd;
+      longint write_at, record_at, step_end, lag;
+      int ctx, decoding, last;
+      string where;
+      ctx = s.job.ctx;
+      lag = bpb_model::RELEASE_LAG;
+      where = $sformatf("%s, write %0d cycles after the first beat", s.name, at);
+      if (index >= sb.model.abort_log.size()) begin
+        sb.fail($sformatf("%s: the write was not seen", where));
+        return;
+      end
+      cmd = sb.model.abort_log[index];
+      write_at = cmd.write_cycle;
+      if (write_at - s.job.job.accept_cycle != at)
+        sb.fail($sformatf(
+                "%s: the write landed %0d cycles after the first beat",
+                where,
+                write_at - s.job.job.accept_cycle
+                ));
+      s.runs++;
+      decoding = decoding_at(write_at);
+      if (load_seen(ctx, write_at + 1)) s.meetings++;
+      if (s.other != null && decoding == s.other.ctx) s.in_other_decode++;
+      if (cmd.size == 0) begin
+        if (at < s.record_at) sb.fail($sformatf("%s: the abort reached no job", where));
+        s.unreached++;
+        return;
+      end
+
+      // ABORTED unless the last pass may have completed
+      last = s.pass_interval(s.passes() - 1);
+      if (last >= 0 && at < s.falls[last])
+        expect_status(s.job, END_ABORTED, where);
+
+      if (cmd.aborted > 0) begin
+        s.aborted++;
+        record_at = cmd.last_aborted_cycle - write_at;
+        if (record_at > s.worst_record) begin
+          s.worst_record = record_at;
+          s.worst_record_at = at;
+        end
+        if (s.stall_pct == 0) begin
+          s.deadline_runs++;
+          if (record_at > longint'(ABORT_PORT_DEADLINE))
+            sb.fail($sformatf(
+                    "%s: last ABORTED record %0d cycles after the write, above %0d",
+                    where,
+                    record_at,
+                    ABORT_PORT_DEADLINE
+                    ));
+          step_end = write_at;
+          if (decoding == ctx) begin
+            step_end = -1;
+            foreach (probe_falls[i]) if (step_end < 0 && probe_falls[i] > write_at) step_end = probe_falls[i];
+            if (step_end < 0) step_end = write_at + 1000000;
+            if (step_end - write_at > s.worst_step) s.worst_step = step_end - write_at;
+            if (step_end - write_at > longint'(ABORT_STEP_DEADLINE))
+              sb.fail($sformatf(
+                      "%s: dec_busy still high %0d cycles after the write, above %0d",
+                      where,
+                      step_end - write_at,
+                      ABORT_STEP_DEADLINE
+                      ));
+          end
+          if (cmd.last_aborted_cycle - step_end > longint'(ABORT_DEADLINE))
+            sb.fail($sformatf(
+                    "%s: last ABORTED record %0d cycles after the decoder step, above %0d",
+                    where,
+                    cmd.last_aborted_cycle - step_end,
+                    ABORT_DEADLINE
+                    ));
+        end
+      end
+
+      // Slot release at the ports
+      if (free_at < 0 || ref_at < 0) begin
+        sb.fail($sformatf("%s: slot not seen free (record and tlast %0d)", where, ref_at));
+        return;
+      end
+      if (free_at > s.worst_free) begin
+        s.worst_free = free_at;
+        s.worst_free_low = owned_at + 1;
+        s.worst_free_at = at;
+      end
+      if (free_at - ref_at > s.worst_wait) begin
+        s.worst_wait = free_at - ref_at;
+        s.worst_wait_low = owned_at - ref_at + 1;
+        s.worst_wait_at = at;
+      end
+      if (owned_at >= ref_at + lag)
+        sb.fail($sformatf(
+                "%s: slot of context %0d still owned %0d cycles after its record and tlast, freed by %0d (limit %0d)",
+                where,
+                ctx,
+                owned_at - ref_at,
+                free_at - ref_at,
+                lag
+                ));
+      else if (free_at > ref_at + lag)
+        sb.fail($sformatf("%s: release bound not decided at the ports", where));
+      if (sb.verbose) begin
+        string state, met;
+        state = "decoder idle";
+        if (decoding >= 0) state = $sformatf("context %0d decoding", decoding);
+        met = "";
+        if (load_seen(ctx, write_at + 1)) met = ", load start met";
+        $display(
+            "%s: %s, %0d ABORTED, last %0d after the write, slot free %0d to %0d after it (record and tlast at %0d)%s",
+            where, state, cmd.aborted, cmd.aborted > 0 ? cmd.last_aborted_cycle - write_at : -1,
+            owned_at + 1, free_at, ref_at, met);
+      end
+    endfunction
+
+    task run_points(bpb_load_shape s);
+      load_run(s, -1);
+      foreach (s.points[i]) load_run(s, s.points[i]);
+    endtask
+
+    function void report_load(bpb_load_shape s);
+      string other, limit;
+      if (s.runs == 0) begin
+        sb.fail($sformatf("%s: no write placed", s.name));
+        return;
+      end
+      other = "";
+      if (s.other != null)
+        other = $sformatf(", %0d while context %0d decoded", s.in_other_decode, s.other.ctx);
+      if (s.unreached > 0) other = {other, $sformatf(", %0d after the record had left", s.unreached)};
+      limit = ", deadline not checked under backpressure";
+      if (s.deadline_runs > 0) limit = $sformatf(", limit %0d", ABORT_PORT_DEADLINE);
+      if (s.worst_step >= 0)
+        limit = {limit, $sformatf(", dec_busy low within %0d (limit %0d)", s.worst_step,
+                                  ABORT_STEP_DEADLINE)};
+      $display("abort_load, %s: %0d writes, %0d ended ABORTED, %0d met a load start%s", s.name,
+               s.runs, s.aborted, s.meetings, other);
+      $display("  write to last ABORTED record: at most %0d cycles (write at %0d)%s",
+               s.worst_record, s.worst_record_at, limit);
+      $display("  write to slot free: at most %0d to %0d cycles (write at %0d)", s.worst_free_low,
+               s.worst_free, s.worst_free_at);
+      $display("  record and tlast to slot free: at most %0d to %0d cycles (write at %0d, limit %0d)",
+               s.worst_wait_low, s.worst_wait, s.worst_wait_at, bpb_model::RELEASE_LAG);
+      if (s.meetings == 0) sb.fail($sformatf("%s: no write met a load start", s.name));
+    endfunction
+
+    // Job of context 1, then one of context 6 in its reset configuration 575
+    // cycles after its tlast
+    function bpb_load_shape two_job_shape(string name, bpb_cfg_t cfg, bpb_job_item job);
+      bpb_load_shape s;
+      s = new(name, cfg);
+      s.job = job;
+      s.other = bpb_job_item::coded(6, 12, 0, 8, 0, $urandom, 8.0, 1.5);
+      s.other_gap = 575;
+      return s;
+    endfunction
+
+    task test_abort_load();
+      bpb_load_shape shapes[$], s;
+      bpb_cfg_t search8, cfg;
+      bpb_job_item meeting;
+      longint meet, period, first_cycle;
+      int p;
+      fork
+        watch_probes();
+      join_none
+      llr.gap_pct = 0;
+      if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000000;
+      first_cycle = sb.cycle;
+      search8 = make_cfg(0, 8, 32'hFF, 8, 1, 1'b1);
+
+      // Write 3 cycles after context 6's tlast
+      meeting = meeting_job(search8);
+      meet = longint'(2 * (BEATS - 1) + 575 + 3);
+      s = two_job_shape("write 3 cycles after context 6's tlast", search8, meeting);
+      s.add(meet);
+      shapes.push_back(s);
+      run_points(s);
+      p = -1;
+      foreach (s.loads[i]) if (s.decoding[i] == 1 && s.loads[i] == meet + 1) p = i;
+      if (p < 0)
+        sb.fail($sformatf("%s: no load of context 1 starts with the write", s.name));
+
+      // Write swept over one pass period
+      s = two_job_shape("write swept over a pass period", search8, meeting);
+      shapes.push_back(s);
+      load_run(s, -1);
+      period = 0;
+      if (p >= 0 && p + 1 < s.loads.size()) begin
+        period = s.loads[p+1] - s.loads[p];
+        if (s.rises[p+1] - s.rises[p] > period) period = s.rises[p+1] - s.rises[p];
+      end
+      if (period == 0) sb.fail("no pass period to sweep");
+      for (longint at = meet - 4; at <= meet + period + 4; at++) s.add(at);
+      foreach (s.points[i]) load_run(s, s.points[i]);
+
+      // First and last pass
+      s = new("first pass", search8);
+      s.job = bpb_job_item::coded(1, 60, 0, 8, 5, $urandom, 8.0, 1.5);
+      shapes.push_back(s);
+      load_run(s, -1);
+      for (int n = 0; n < 2; n++) s.add_around(s.loads[s.pass_interval(n)] - 1, 2);
+      s.add_spread(s.rises[s.pass_interval(0)], s.falls[s.pass_interval(0)], 8);
+      foreach (s.points[i]) load_run(s, s.points[i]);
+
+      s = two_job_shape("last pass", search8, bpb_job_item::coded(1, 60, 0, 8, 5, $urandom, 8.0,
+                                                                   1.5));
+      shapes.push_back(s);
+      load_run(s, -1);
+      p = s.pass_interval(s.passes() - 1);
+      s.add_around(s.loads[p] - 1, 2);
+      s.add_spread(s.rises[p], s.falls[p], 6);
+      for (longint at = s.falls[p] - 2; at <= s.record_at + 2; at++) s.add(at);
+      foreach (s.points[i]) load_run(s, s.points[i]);
+
+      // Context 1 loading while context 6 decodes
+      s = two_job_shape("context 6 decoding", search8, bpb_job_item::coded(1, 60, 0, 8, 5,
+                                                                            $urandom, 8.0, 1.5));
+      s.other_first = 1;
+      s.other_gap = 1;
+      shapes.push_back(s);
+      load_run(s, -1);
+      s.add_around(s.loads[s.pass_interval(0)] - 1, 2);
+      foreach (s.decoding[i]) if (s.decoding[i] == 6) s.add_spread(s.rises[i], s.falls[i], 6);
+      foreach (s.points[i]) load_run(s, s.points[i]);
+
+      // Other pass lengths
+      for (int variant = 0; variant < 4; variant++) begin
+        bpb_job_item job, earlier;
+        string name;
+        earlier = null;
+        case (variant)
+          0: begin
+            cfg = make_cfg(0, 8, 32'hFF, 1, 1, 1'b1);
+            job = bpb_job_item::coded(1, 60, 0, 8, 5, $urandom, 8.0, 1.5);
+            name = "list size 1";
+          end
+          1: begin
+            cfg = make_cfg(0, 64, 32'hFF, 8, 1, 1'b1);
+            job = bpb_job_item::coded(1, 60, 0, 64, 5, $urandom, 8.0, 1.5);
+            name = "Lmax 64";
+          end
+          2: begin
+            cfg = make_cfg(0, 4, 32'h0F, 8, 1, 1'b1);
+            job = bpb_job_item::coded(1, 60, 0, 4, 2, $urandom, 8.0, 1.5);
+            name = "Lmax 4";
+          end
+          default: begin
+            bit [31:0] mib;
+            int sfn0;
+            cfg  = make_cfg(0, 8, 32'h08, 4, 2, 1'b1);
+            mib  = $urandom;
+            sfn0 = 2 * $urandom_range(511);
+            job  = period_job(1, cfg, mib, sfn0, 59, 1, 6.0, 1.5);
+            earlier = period_job(1, cfg, mib, sfn0, 59, 0, 6.0, 1.5);
+            name = "two periods combined, list size 4";
+          end
+        endcase
+        s = two_job_shape(name, cfg, job);
+        s.earlier = earlier;
+        shapes.push_back(s);
+        load_run(s, -1);
+        if (variant == 3 && s.passes() < 13) sb.fail($sformatf("%s: %0d passes", name, s.passes()));
+        for (int n = 1; n < 3; n++) s.add_around(s.loads[s.pass_interval(n)] - 1, 2);
+        s.add_spread(s.rises[s.pass_interval(1)], s.rises[s.pass_interval(2)], 6);
+        foreach (s.points[i]) load_run(s, s.points[i]);
+      end
+
+      // Record backpressure, release bound only
+      s = two_job_shape("record backpressure 30 %", search8, bpb_job_item::coded(1, 60, 0, 8, 5,
+                                                                                  $urandom, 8.0,
+                                                                                  1.5));
+      s.stall_pct = 30;
+      shapes.push_back(s);
+      load_run(s, -1);
+      for (int n = 2; n < 4; n++) s.add_around(s.loads[s.pass_interval(n)] - 1, 2);
+      s.add_spread(s.rises[s.pass_interval(2)], s.rises[s.pass_interval(3)], 6);
+      foreach (s.points[i]) load_run(s, s.points[i]);
+
+      foreach (shapes[i]) report_load(shapes[i]);
+      if (shapes[1].meetings < 2) sb.fail("the sweep did not meet both load starts of its period");
+      $display("abort_load: %0d cycles", sb.cycle - first_cycle);
     endtask
   endclass
 
