@@ -388,7 +388,9 @@ decided at 584, and a passed test ends after the coherent pass at 723 cycles.
 ``bss_dmrs`` runs eight unchanged PBCH Gold generators, one per i_bar, reads
 the 144 DMRS REs in sequence order, one a cycle, and ends 162 cycles after its
 start. A job's back end therefore takes at most 885 cycles, inside the FFT
-time of the next job.
+time of the next job. A flush gives the half back to the FFT at the same edge
+that raises the unit's abort. Each unit therefore masks its read enable with
+the abort, which keeps it from reading the half in that cycle.
 
 Sequencer and registers
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -775,7 +775,9 @@ module bss_sss (
 
   assign done         = done_reg;
   assign result       = result_reg;
-  assign rd_en        = rd_en_reg;
+  // The abort masks the read of its own cycle, because bss_seq hands the half
+  // back to the FFT at the same edge that raises the abort.
+  assign rd_en        = rd_en_reg & ~abort;
   assign rd_half      = half_reg;
   assign rd_addr      = rd_addr_reg;
   assign cordic_valid = cordic_req_reg;

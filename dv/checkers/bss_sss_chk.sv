@@ -85,6 +85,11 @@ module bss_sss_chk (
   else report_failure("not idle within four cycles of abort");
 
   // Grid reads
+  // The sequencer gives the half back in the cycle of the abort.
+  a_abort_no_read :
+  assert property (@(posedge clk) disable iff (!armed) abort |-> !rd_en)
+  else report_failure("grid read in the cycle of an abort");
+
   a_read_in_job :
   assert property (@(posedge clk) disable iff (!armed) rd_en |-> active)
   else report_failure("grid read outside a job");

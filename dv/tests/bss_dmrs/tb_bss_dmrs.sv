@@ -204,6 +204,20 @@ module tb_bss_dmrs;
     end
   end
 
+  // Half ownership as the sequencer gives it: from the start to the done, and
+  // back to the FFT already in the cycle of an abort
+  logic owned = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= 1'b0;
+    end else begin
+      if (rd_en && (abort || !(owned || start))) fail("grid read of a half the DMRS does not own");
+      if (start) owned <= 1'b1;
+      else if (abort || done) owned <= 1'b0;
+    end
+  end
+
   // Grid contents
   typedef enum int {
     SSB_FLAT,
@@ -447,6 +461,33 @@ module tb_bss_dmrs;
     run_job(SSB_FLAT, rng.range(0, 1007), rng.range(0, 7), 29491);
   endtask
 
+  // An abort raised in a cycle in which the unit reads, then a normal job
+  int reading_aborts = 0;
+
+  task automatic run_abort_reading();
+    int h = rng.range(0, 1);
+    int nid_value = rng.range(0, 1007);
+    int count_before, begin_time;
+    bit clean;
+    fill_job(h, SSB_FLAT, nid_value, rng.range(0, 7), clean);
+    pulse_start(h, nid_value, 29491, count_before);
+    begin_time = now - 1;
+    repeat (rng.range(0, 140)) @(negedge clk);
+    while (!rd_en && done_count == count_before && now - begin_time < TIMEOUT_CYCLES)
+      @(negedge clk);
+    if (!rd_en || done_count != count_before) begin
+      fail("no grid read to abort");
+      return;
+    end
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    reading_aborts++;
+    repeat (rng.range(0, 3)) @(negedge clk);
+    if (done_count != count_before) fail("done after abort");
+    run_job(SSB_FLAT, rng.range(0, 1007), rng.range(0, 7), 29491);
+  endtask
+
   initial begin
     automatic longint unsigned seed = 1;
     automatic int t;
@@ -475,6 +516,7 @@ module tb_bss_dmrs;
     run_edge(0);
     run_edge(1007);
     for (int j = 0; j < 46; j++) run_edge(4 * rng.range(0, 251) + j % 4);
+    for (int j = 0; j < 8; j++) run_abort_reading();
     repeat (20) @(negedge clk);
     errors += dut.u_chk.error_count;
 
@@ -482,9 +524,11 @@ module tb_bss_dmrs;
              passes, fails, clean_hits, clean_jobs);
     $display("cycles from start to done: %0d to %0d", cycles_min, cycles_max);
     $display("threshold edges on %0d grids, T* from %0d to %0d", edge_grids, edge_min, edge_max);
+    $display("aborts in a reading cycle: %0d of 8", reading_aborts);
     if (passes == 0 || fails == 0) fail("passes and fails did not both occur");
     if (ibar_seen != 8'hff || v_seen != 4'hf) fail("not every i_bar and v was covered");
     if (edge_grids != 48) fail($sformatf("threshold edge ran on %0d of 48 grids", edge_grids));
+    if (reading_aborts != 8) fail($sformatf("%0d of 8 aborts met a grid read", reading_aborts));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

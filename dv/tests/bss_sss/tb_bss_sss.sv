@@ -320,6 +320,20 @@ module tb_bss_sss;
     end
   end
 
+  // Half ownership as the sequencer gives it: from the start to the done, and
+  // back to the FFT already in the cycle of an abort
+  logic owned = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= 1'b0;
+    end else begin
+      if (rd_en && (abort || !(owned || start))) fail("grid read of a half the SSS does not own");
+      if (start) owned <= 1'b1;
+      else if (abort || done) owned <= 1'b0;
+    end
+  end
+
   // Grid contents
   typedef enum int {
     SSB_FLAT,
@@ -565,6 +579,44 @@ module tb_bss_sss;
     run_job(SSB_FLAT, 6554);
   endtask
 
+  // An abort raised in a cycle in which the unit reads, in the PSS and SSS
+  // pass or in the coherent pass, then a normal job
+  int reading_aborts = 0;
+
+  task automatic run_abort_reading(bit coherent);
+    int h, nid2_value, count_before, begin_time;
+    SssModel m;
+    for (int attempt = 0; attempt < 10; attempt++) begin
+      h = rng.range(0, 1);
+      nid2_value = rng.range(0, 2);
+      fill_random(0, 3000.0);
+      fill_random(1, 3000.0);
+      void'(fill_ssb(h, SSB_FLAT, rng.range(0, 335), nid2_value, 4000.0, 0.0));
+      m = expect_job(h, nid2_value, 6554);
+      if (m.pass || !coherent) break;
+    end
+    if (coherent && !m.pass) begin
+      fail("no passing grid for an abort in the coherent pass");
+      return;
+    end
+    pulse_start(h, nid2_value, 6554, count_before);
+    begin_time = now - 1;
+    repeat (coherent ? rng.range(590, 700) : rng.range(0, 250)) @(negedge clk);
+    while (!rd_en && done_count == count_before && now - begin_time < TIMEOUT_CYCLES)
+      @(negedge clk);
+    if (!rd_en || done_count != count_before) begin
+      fail($sformatf("no grid read to abort in the %s pass", coherent ? "coherent" : "first"));
+      return;
+    end
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    reading_aborts++;
+    repeat (rng.range(0, 3)) @(negedge clk);
+    if (done_count != count_before) fail("done after abort");
+    run_job(SSB_FLAT, 6554);
+  endtask
+
   // The shared tables against our own sequences
   `include "bss_tables.vh"
 
@@ -611,16 +663,19 @@ module tb_bss_sss;
     $display("CORDIC latency %0d", cordic_latency);
     run_job(SSB_FLAT, 6554);
     for (int j = 0; j < 6; j++) run_abort();
+    for (int j = 0; j < 8; j++) run_abort_reading(j[0]);
     repeat (50) @(negedge clk);
     errors += dut.u_chk.error_count;
 
     $display("jobs %0d, SSS passed %0d, failed %0d, noiseless SSBs found %0d of %0d", jobs, passes,
              fails, clean_hits, clean_jobs);
     $display("aborts near the CORDIC request: %0d", cordic_aborts);
+    $display("aborts in a reading cycle: %0d of 8", reading_aborts);
     $display("single-tone boundary jobs passed: %0d of 12", tone_pass);
     if (passes == 0 || fails == 0) fail("passes and fails did not both occur");
     if (nid2_seen != 3'b111) fail("not every N_ID2 was covered");
     if (edge_grids != 9) fail($sformatf("threshold edge ran on %0d of 9 grids", edge_grids));
+    if (reading_aborts != 8) fail($sformatf("%0d of 8 aborts met a grid read", reading_aborts));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
