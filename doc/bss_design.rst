@@ -436,14 +436,18 @@ gave:
 =====================  ==================================================
 Figure                 Value
 =====================  ==================================================
-Cells                  356,590
+Cells                  356,355
 Registers              45,978
 Area                   6.05 mm² (standard cells and the four SRAM macros)
-Worst setup slack      +0.19 ns, ``u_peak.x1_c1_reg`` to
+Worst setup slack      −0.01 ns, ``u_peak.x1_c1_reg`` to
                        ``u_peak.prod_ri_reg`` (a C1 × C2 partial product
                        of the coarse offset)
-Total negative slack   0
+Total negative slack   −0.01 ns
 =====================  ==================================================
+
+This path has no margin left. Synthesis sizes the operators by its own
+estimate of the time to spare, so a change anywhere in the block can move the
+partial products of ``bss_peak`` by about 0.2 ns either way.
 
 Synthesis holds 160 register bits at a constant. They are kept on purpose:
 the low bits of the CORDIC angle registers, fixed by the angle table whatever
