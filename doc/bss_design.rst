@@ -388,7 +388,9 @@ decided at 584, and a passed test ends after the coherent pass at 723 cycles.
 ``bss_dmrs`` runs eight unchanged PBCH Gold generators, one per i_bar, reads
 the 144 DMRS REs in sequence order, one a cycle, and ends 162 cycles after its
 start. A job's back end therefore takes at most 885 cycles, inside the FFT
-time of the next job.
+time of the next job. A flush gives the half back to the FFT at the same edge
+that raises the unit's abort. Each unit therefore masks its read enable with
+the abort, which keeps it from reading the half in that cycle.
 
 Sequencer and registers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,14 +437,18 @@ gave:
 =====================  ==================================================
 Figure                 Value
 =====================  ==================================================
-Cells                  356,590
+Cells                  356,355
 Registers              45,978
 Area                   6.05 mm² (standard cells and the four SRAM macros)
-Worst setup slack      +0.19 ns, ``u_peak.x1_c1_reg`` to
+Worst setup slack      −0.01 ns, ``u_peak.x1_c1_reg`` to
                        ``u_peak.prod_ri_reg`` (a C1 × C2 partial product
                        of the coarse offset)
-Total negative slack   0
+Total negative slack   −0.01 ns
 =====================  ==================================================
+
+This path has no margin left. Synthesis sizes the operators by its own
+estimate of the time to spare, so a change anywhere in the block can move the
+partial products of ``bss_peak`` by about 0.2 ns either way.
 
 Synthesis holds 160 register bits at a constant. They are kept on purpose:
 the low bits of the CORDIC angle registers, fixed by the angle table whatever
