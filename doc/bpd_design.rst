@@ -158,6 +158,8 @@ core_ld_ready      in   2      per core, the spare half may be loaded
 core_idle          in   2      per core, nothing decoding or loaded
 cancel_valid       out  1      cancel jobs in the cores
 cancel_occ         out  4      of these slots
+core_drop          in   2      per core, a cancelled job left without a result
+core_drop_slot     in   2 × 2  its slot, core c in entry c
 post_occ_push      out  1      an occasion was accepted (acceptance order)
 post_occ_slot      out  2      its slot
 post_info_valid    out  1      an occasion's outcome is known
@@ -210,6 +212,8 @@ ld_ready      out  1      the spare half is free
 idle          out  1      no job decoding or loaded
 cancel_valid  in   1      end every loaded or running job of these slots
 cancel_occ    in   4      slots
+drop_valid    out  1      a cancelled job left without a result
+drop_slot     out  2      its slot
 res_valid     out  1      result valid
 res_ready     in   1      result taken
 res_jd        out  JD_W   descriptor of the job
@@ -217,12 +221,14 @@ res_data      out  RES_W  result (``BPD_RES_*``)
 ============  ===  =====  ==============================================
 
 A core decodes its halves in load order and starts a loaded half as soon as
-the decode before it ends. A cancelled job ends with a result that has the
-CANCELLED bit set and every other field zero. A running job ends so within 32
-cycles of cancel_valid, and a loaded job behind a running one that goes on
-within 32 cycles of that job's result. A result without a detection has every
-field zero. The core holds a result
-until res_ready, and its next decode may run meanwhile but cannot end.
+the decode before it ends, so its results come in load order. A result without
+a detection has every field zero. The core holds a result until res_ready,
+and its next decode may run meanwhile but cannot end. A cancelled running job
+ends with a result that has the CANCELLED bit set and every other field zero.
+A cancelled job that has not started, or one that stops while the consumer
+holds the result register, leaves without a result and pulses drop_valid
+instead. A cancelled job is answered or dropped within 33 cycles of
+cancel_valid, whatever the consumer and the other half do.
 
 bpd_post
 ~~~~~~~~
@@ -377,10 +383,20 @@ Cancel
 
 ``cancel_valid`` with the job's occasion slot in ``cancel_occ`` cancels a
 loaded or running job. A running walk stops issuing at once and ends when its
-pipeline is empty and the leaf in flight has its answer, a few cycles later. A
-cancelled loaded half is never started. Results stay in load order, so a
-cancelled job is answered once the jobs loaded before it have their results.
-A cancelled result has only the CANCELLED bit set.
+pipeline is empty and the leaf in flight has its answer, a few cycles later,
+with a result that has only the CANCELLED bit set. A cancelled loaded half is
+never started. We drop it in the cycle after the cancel, without a result,
+even while the other half decodes, and pulse ``drop_valid`` with its slot, so
+that bpd_seq can count it. A cancelled run whose walk has stopped while the
+consumer holds the result register is dropped in the same way. Results
+therefore stay in load order, and no cancelled job waits for another decode
+or for the consumer. One drop leaves a core per cycle, a loaded half before a
+run and the newer of two loaded halves first.
+
+For example, when a context is aborted while the core decodes a job of
+another context and holds the aborted context's first job in its other half,
+that job is dropped in the cycle after ``cancel_valid`` and the decode goes
+on, so the aborted occasion's slot does not wait for it.
 
 
 Input and front end
@@ -830,8 +846,10 @@ hit we stop issuing, send ``exp_cancel`` for a buffer whose expansion has not
 ended, and send ``cancel_valid`` with the slots in ``cancel_occ`` one cycle
 later. A job in the front end of an aborted slot runs to ``fz_done`` and
 ``rr_done`` (so its buffer read ends cleanly), is not loaded, and is counted
-done by bpd_seq itself. Jobs already in a core come back CANCELLED through
-bpd_post, which reports them with ``job_done``.
+done by bpd_seq itself. A job already in a core comes back through bpd_post,
+which reports it with ``job_done``, or the core drops it and reports it with
+``core_drop``. Every job issued thus ends exactly once, as a result, a
+front-end drop or a core drop, and the slot counts down to zero.
 
 Retire and records
 ------------------

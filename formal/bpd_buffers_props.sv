@@ -20,6 +20,8 @@ module bpd_buffers_props (
     input logic                               rd_en,
     input logic [         `BPD_NUM_CORES-1:0] core_ld_ready,
     input logic [         `BPD_NUM_CORES-1:0] core_idle,
+    input logic [         `BPD_NUM_CORES-1:0] core_drop,
+    input logic [`BPD_NUM_CORES*`BPD_OCC_W-1:0] core_drop_slot_flat,
     input logic                               job_done,
     input logic [             `BPD_OCC_W-1:0] job_done_slot,
     input logic                               rec_sent,
@@ -173,6 +175,8 @@ module bpd_buffers_props (
       .core_idle            (core_idle),
       .cancel_valid         (cancel_valid),
       .cancel_occ           (cancel_occ),
+      .core_drop            (core_drop),
+      .core_drop_slot_flat  (core_drop_slot_flat),
       .post_occ_push        (post_occ_push),
       .post_occ_slot        (post_occ_slot),
       .post_info_valid      (post_info_valid),
@@ -276,10 +280,23 @@ module bpd_buffers_props (
 
   assign rd_buf = fe_buf;
 
-  // Cores and bpd_post: a job is reported done only after it was loaded into
-  // a core, and each listed occasion's record leaves once.
+  // Cores and bpd_post: a job is reported done by bpd_post or dropped by a
+  // core only after it was loaded into a core, and each listed occasion's
+  // record leaves once.
   logic [CNT_W-1:0] loaded [SLOTS];
+  logic [CNT_W-1:0] leaving [SLOTS];
   logic [SLOTS-1:0] listed;
+
+  always @(*) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      leaving[s] = CNT_W'(job_done && job_done_slot == s);
+      for (int c = 0; c < `BPD_NUM_CORES; c++) begin
+        if (core_drop[c] && core_drop_slot_flat[c*`BPD_OCC_W+:`BPD_OCC_W] == s) begin
+          leaving[s] = leaving[s] + 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -287,8 +304,7 @@ module bpd_buffers_props (
       for (int s = 0; s < SLOTS; s++) loaded[s] <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        loaded[s] <= loaded[s] + CNT_W'(ld_done != '0 && fe_jd[`BPD_JD_OCC] == s) -
-            CNT_W'(job_done && job_done_slot == s);
+        loaded[s] <= loaded[s] + CNT_W'(ld_done != '0 && fe_jd[`BPD_JD_OCC] == s) - leaving[s];
         if (post_occ_push && post_occ_slot == s) listed[s] <= 1'b1;
         else if (rec_sent && rec_sent_slot == s) listed[s] <= 1'b0;
       end
@@ -296,7 +312,7 @@ module bpd_buffers_props (
   end
 
   always @(*) begin
-    if (job_done) assume (loaded[job_done_slot] != '0);
+    for (int s = 0; s < SLOTS; s++) assume (leaving[s] <= loaded[s]);
     if (rec_sent) assume (listed[rec_sent_slot]);
   end
 

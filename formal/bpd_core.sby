@@ -6,9 +6,11 @@
 # none reaches the halves, the walk's pipeline and leaf handshake, the list's
 # path count and selection stages or the result register, which stay whole,
 # so every value they take, even one that changes every cycle, is a case the
-# proof covers. The cover task shows a decoded result, a dropped and a
-# stopped cancelled job, and a cancelled walk still busy two cycles after
-# its cancel, all within depth 20 (the decoded result at step 19).
+# proof covers. The cover task shows a decoded result, a stopped cancelled
+# job, a cancelled loaded job dropped in its turn, one dropped ahead of a
+# decode that goes on and one that waits for a run ending in that cycle, and
+# a cancelled walk still busy two cycles after its cancel, all within depth
+# 20 (the decoded result at step 19, the others by step 6).
 [tasks]
 prove
 cover

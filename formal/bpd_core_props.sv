@@ -86,8 +86,10 @@ module bpd_core_props (
       cover (u_core.u_formal_chk.answer && u_core.u_formal_chk.head_cancel && walk_cut);
       cover (u_core.u_formal_chk.answer && u_core.u_formal_chk.head_cancel && !walk_cut);
       cover (u_core.u_formal_chk.count == 2'd2 && res_valid && !u_core.u_formal_chk.answer);
-      cover (u_core.u_formal_chk.head_cancel && u_core.dec_busy &&
-             u_core.u_formal_chk.age == `COVER_STOP_AGE);
+      cover (u_core.u_formal_chk.run_cancel_ref && u_core.dec_busy &&
+             u_core.u_formal_chk.run_age == `COVER_STOP_AGE);
+      cover (u_core.drop && u_core.run_active_reg && !u_core.run_cancel_reg);
+      cover (u_core.run_drop);
     end
   end
 

@@ -3,9 +3,10 @@
 // The front end loads a job into the spare half of the channel buffer and
 // frozen descriptor, and the core decodes its halves in load order, starting a
 // loaded half as soon as the decode before it has handed over its result. A
-// cancelled job ends at once with the CANCELLED bit: a running one stops at
-// the next decode step, and a loaded one is answered without a decode once
-// the jobs loaded before it have their results.
+// running job that is cancelled stops at the next decode step and ends with
+// the CANCELLED bit. A cancelled loaded job, and a stopped one that finds the
+// result register held, leave without a result through drop_valid, which
+// bpd_seq counts, so a cancelled job never waits for a decode or the consumer.
 `include "bpd_defs.vh"
 
 module bpd_core (
@@ -22,6 +23,8 @@ module bpd_core (
     output wire                      idle,
     input  wire                      cancel_valid,
     input  wire [  `BPD_NUM_OCC-1:0] cancel_occ,
+    output wire                      drop_valid,
+    output wire [    `BPD_OCC_W-1:0] drop_slot,
     output wire                      res_valid,
     input  wire                      res_ready,
     output wire [     `BPD_JD_W-1:0] res_jd,
@@ -54,11 +57,14 @@ module bpd_core (
   reg  [         `BPD_RES_W-1:0] res_data_reg;
 
   wire [                    1:0] cancel_hit;
+  wire [                    1:0] drop_hit;
   wire                           oldest_half;
   wire                           oldest_loaded;
   wire                           start;
   wire                           res_free;
+  wire                           run_end;
   wire                           run_finish;
+  wire                           run_drop;
   wire                           drop_half;
   wire                           drop;
   wire                           dec_busy;
@@ -97,6 +103,7 @@ module bpd_core (
     for (h = 0; h < 2; h = h + 1) begin : g_cancel
       assign cancel_hit[h] = cancel_valid && (state_reg[h] != HALF_FREE) &&
           cancel_occ[jd_reg[h][`BPD_JD_OCC]];
+      assign drop_hit[h] = (state_reg[h] == HALF_LOADED) && cancel_reg[h];
     end
   endgenerate
 
@@ -105,13 +112,17 @@ module bpd_core (
       (state_reg[1] == HALF_LOADED);
   assign oldest_loaded = (state_reg[oldest_half] == HALF_LOADED);
 
-  // A run ends with its selected path, or with nothing after an abort. A
-  // cancelled loaded half is dropped in its turn when the result register has
-  // room, so results stay in load order.
+  // A run ends with its selected path, or with nothing after an abort, into
+  // the result register. Results stay in load order, because a cancelled job
+  // that cannot take its turn there leaves without one: a loaded half at once,
+  // the newer one first, and a cancelled run while the consumer holds the
+  // register. Only one drop goes out per cycle, a loaded half first.
   assign res_free = !res_valid_reg || res_ready;
-  assign run_finish = run_active_reg && (sel_valid || run_aborted_reg) && res_free;
-  assign drop_half = oldest_half;
-  assign drop = !run_active_reg && !run_finish && res_free && oldest_loaded && cancel_reg[oldest_half];
+  assign run_end = run_active_reg && (sel_valid || run_aborted_reg);
+  assign run_finish = run_end && res_free;
+  assign drop_half = (drop_hit == 2'b11) ? newest_reg : drop_hit[1];
+  assign drop = |drop_hit;
+  assign run_drop = run_end && !res_free && run_cancel_reg && !drop;
   assign start = !run_active_reg && !dec_busy && !sel_busy && oldest_loaded &&
       !cancel_reg[oldest_half] && !cancel_hit[oldest_half];
   assign dec_abort = run_active_reg && (run_cancel_reg || cancel_hit[run_half_reg]);
@@ -125,7 +136,7 @@ module bpd_core (
     if (start) begin
       state_next[oldest_half] = HALF_RUN;
     end
-    if (run_finish) begin
+    if (run_finish || run_drop) begin
       state_next[run_half_reg] = HALF_FREE;
     end
     if (drop) begin
@@ -173,7 +184,7 @@ module bpd_core (
       run_half_reg    <= oldest_half;
       run_cancel_reg  <= 1'b0;
       run_aborted_reg <= 1'b0;
-    end else if (run_finish) begin
+    end else if (run_finish || run_drop) begin
       run_active_reg  <= 1'b0;
       run_cancel_reg  <= 1'b0;
       run_aborted_reg <= 1'b0;
@@ -187,7 +198,7 @@ module bpd_core (
   always @(posedge clk) begin
     if (!rst_n) begin
       res_valid_reg <= 1'b0;
-    end else if (run_finish || drop) begin
+    end else if (run_finish) begin
       res_valid_reg <= 1'b1;
     end else if (res_ready) begin
       res_valid_reg <= 1'b0;
@@ -209,10 +220,6 @@ module bpd_core (
         res_data_reg[`BPD_RES_METRIC]   <= sel_metric;
         res_data_reg[`BPD_RES_PAYLOAD]  <= sel_payload;
       end
-    end else if (drop) begin
-      res_jd_reg <= jd_reg[drop_half];
-      res_data_reg <= {`BPD_RES_W{1'b0}};
-      res_data_reg[`BPD_RES_CANCELLED] <= 1'b1;
     end
   end
 
@@ -220,6 +227,10 @@ module bpd_core (
   assign fd_run_k = run_half_reg ? fd_half1[`BPD_FD_K] : fd_half0[`BPD_FD_K];
   assign fd_run_pos = run_half_reg ? fd_half1[`BPD_FD_POS] : fd_half0[`BPD_FD_POS];
   assign jd_run = jd_reg[run_half_reg];
+
+  // Drop to bpd_seq
+  assign drop_valid = drop || run_drop;
+  assign drop_slot = drop ? jd_reg[drop_half][`BPD_JD_OCC] : jd_run[`BPD_JD_OCC];
 
   bpd_scd u_scd (
       .clk             (clk),
@@ -277,7 +288,7 @@ module bpd_core (
       .sel_rnti_idx    (sel_rnti_idx),
       .sel_metric      (sel_metric),
       .sel_payload     (sel_payload),
-      .sel_ack         (run_finish)
+      .sel_ack         (run_finish || run_drop)
   );
 
   assign ld_ready  = (state_reg[spare_reg] == HALF_FREE);

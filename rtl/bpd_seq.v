@@ -49,6 +49,8 @@ module bpd_seq (
     input  wire [                   `BPD_NUM_CORES-1:0] core_idle,
     output wire                                         cancel_valid,
     output wire [                     `BPD_NUM_OCC-1:0] cancel_occ,
+    input  wire [                   `BPD_NUM_CORES-1:0] core_drop,
+    input  wire [        `BPD_NUM_CORES*`BPD_OCC_W-1:0] core_drop_slot_flat,
     // bpd_post
     output wire                                         post_occ_push,
     output wire [                       `BPD_OCC_W-1:0] post_occ_slot,
@@ -73,6 +75,7 @@ module bpd_seq (
   localparam PAIR_W = `BPD_PAIR_CNT_W;
   localparam OCC_W = `BPD_OCC_W;
   localparam JD_W = `BPD_JD_W;
+  localparam DROPS_W = $clog2(CORES + 1);
   // A core's ld_ready and idle may be registered, so they are trusted again
   // only from the third cycle after its ld_done.
   localparam [1:0] SETTLE_CYCLES = 2'd2;
@@ -145,6 +148,7 @@ module bpd_seq (
   reg     [      SLOTS-1:0] cancel_search;
   reg     [      OCC_W-1:0] head_slot;
   reg     [      OCC_W-1:0] info_slot;
+  reg     [    DROPS_W-1:0] core_drops                            [0:SLOTS-1];
 
   wire    [      SLOTS-1:0] aborted_now = aborted_reg | abort_hit;
 
@@ -156,6 +160,18 @@ module bpd_seq (
       start_hit[s] = occ_start && (occ_start_slot == s[OCC_W-1:0]);
       end_hit[s] = occ_end && (occ_end_slot == s[OCC_W-1:0]) && active_reg[s];
       exp_hit[s] = exp_done && buf_held_reg[s] && !expanded_reg[s] && (buf_reg[s] == exp_done_buf);
+    end
+  end
+
+  // Cancelled jobs that the cores drop without a result
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      core_drops[s] = {DROPS_W{1'b0}};
+      for (j = 0; j < CORES; j = j + 1) begin
+        if (core_drop[j] && (core_drop_slot_flat[j*OCC_W+:OCC_W] == s[OCC_W-1:0])) begin
+          core_drops[s] = core_drops[s] + 1'b1;
+        end
+      end
     end
   end
 
@@ -308,7 +324,8 @@ module bpd_seq (
           outstanding_reg[s] <= outstanding_reg[s]
               + {{(CNT_W - 1) {1'b0}}, issue && head[s]}
               - {{(CNT_W - 1) {1'b0}}, job_done && (job_done_slot == s[OCC_W-1:0])}
-              - {{(CNT_W - 1) {1'b0}}, fe_drop && (fe_slot_reg == s[OCC_W-1:0])};
+              - {{(CNT_W - 1) {1'b0}}, fe_drop && (fe_slot_reg == s[OCC_W-1:0])}
+              - {{(CNT_W - DROPS_W) {1'b0}}, core_drops[s]};
 
           if (rec_sent && (rec_sent_slot == s[OCC_W-1:0])) rec_sent_reg[s] <= 1'b1;
           if (buf_free[s]) buf_held_reg[s] <= 1'b0;

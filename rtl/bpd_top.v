@@ -92,6 +92,8 @@ module bpd_top (
   wire [                   CORES-1:0] core_idle;
   wire                                cancel_valid;
   wire [                    OCCS-1:0] cancel_occ;
+  wire [                   CORES-1:0] core_drop;
+  wire [        CORES*`BPD_OCC_W-1:0] core_drop_slot_flat;
   wire                                post_occ_push;
   wire [              `BPD_OCC_W-1:0] post_occ_slot;
   wire                                post_info_valid;
@@ -241,6 +243,8 @@ module bpd_top (
       .core_idle            (core_idle),
       .cancel_valid         (cancel_valid),
       .cancel_occ           (cancel_occ),
+      .core_drop            (core_drop),
+      .core_drop_slot_flat  (core_drop_slot_flat),
       .post_occ_push        (post_occ_push),
       .post_occ_slot        (post_occ_slot),
       .post_info_valid      (post_info_valid),
@@ -306,6 +310,8 @@ module bpd_top (
           .idle        (core_idle[core]),
           .cancel_valid(cancel_valid),
           .cancel_occ  (cancel_occ),
+          .drop_valid  (core_drop[core]),
+          .drop_slot   (core_drop_slot_flat[core*`BPD_OCC_W+:`BPD_OCC_W]),
           .res_valid   (res_valid[core]),
           .res_ready   (res_ready[core]),
           .res_jd      (res_jd_flat[core*`BPD_JD_W+:`BPD_JD_W]),

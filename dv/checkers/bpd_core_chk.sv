@@ -12,6 +12,8 @@ module bpd_core_chk (
     input logic                    idle,
     input logic                    cancel_valid,
     input logic [`BPD_NUM_OCC-1:0] cancel_occ,
+    input logic                    drop_valid,
+    input logic [  `BPD_OCC_W-1:0] drop_slot,
     input logic                    res_valid,
     input logic                    res_ready,
     input logic [   `BPD_JD_W-1:0] res_jd,
@@ -33,54 +35,84 @@ module bpd_core_chk (
   localparam int OUTSTANDING_MAX = 3;
   localparam int CANCEL_CYCLES = 32;
 
-  // Jobs loaded and not yet answered, in load order
-  logic [`BPD_JD_W-1:0] job_jd                        [OUTSTANDING_MAX+1];
-  logic                 job_cancelled                 [OUTSTANDING_MAX+1];
+  // Jobs loaded and not yet answered, in load order. A job is answered when
+  // its result first shows, or when it is dropped. Each keeps the cycles since
+  // its cancel.
+  logic [`BPD_JD_W-1:0] job_jd         [OUTSTANDING_MAX+1];
+  logic                 job_cancelled  [OUTSTANDING_MAX+1];
+  int                   job_age        [OUTSTANDING_MAX+1];
   int                   job_count;
-  int                   head_age;
+  logic                 held;
+  logic                 answer;
   logic                 head_cancelled;
   logic [`BPD_JD_W-1:0] head_jd;
+  int                   drop_index;
+  int                   oldest_age;
 
-  wire                  take = res_valid && res_ready;
-
+  assign answer = res_valid && !held;
   assign head_cancelled = (job_count != 0) && job_cancelled[0];
   assign head_jd = job_jd[0];
+
+  // A drop takes the newest cancelled job of its slot, never one answered now
+  always_comb begin
+    drop_index = -1;
+    for (int i = 0; i < OUTSTANDING_MAX; i++) begin
+      if (i < job_count && !(answer && i == 0) && job_cancelled[i] &&
+          job_jd[i][`BPD_JD_OCC] == drop_slot) begin
+        drop_index = i;
+      end
+    end
+    oldest_age = 0;
+    for (int i = 0; i < OUTSTANDING_MAX; i++) begin
+      if (i < job_count && job_cancelled[i] && job_age[i] > oldest_age) oldest_age = job_age[i];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_count <= 0;
-      head_age  <= 0;
+      held <= 1'b0;
     end else begin
       automatic int count = job_count;
       automatic logic [`BPD_JD_W-1:0] jds[OUTSTANDING_MAX+1] = job_jd;
       automatic logic cancels[OUTSTANDING_MAX+1] = job_cancelled;
+      automatic int ages[OUTSTANDING_MAX+1] = job_age;
+      for (int i = 0; i < OUTSTANDING_MAX; i++) begin
+        if (i < count && cancels[i]) ages[i]++;
+      end
       if (cancel_valid) begin
-        for (int i = 0; i < count; i++) begin
-          if (cancel_occ[jds[i][`BPD_JD_OCC]]) cancels[i] = 1'b1;
+        for (int i = 0; i < OUTSTANDING_MAX; i++) begin
+          if (i < count && cancel_occ[jds[i][`BPD_JD_OCC]]) cancels[i] = 1'b1;
         end
       end
-      if (take && count != 0) begin
+      // The drop first, as it never takes the entry that the answer takes
+      for (int i = 0; i < OUTSTANDING_MAX; i++) begin
+        if (drop_valid && drop_index >= 0 && i >= drop_index) begin
+          jds[i] = jds[i+1];
+          cancels[i] = cancels[i+1];
+          ages[i] = ages[i+1];
+        end
+      end
+      if (drop_valid && drop_index >= 0) count--;
+      if (answer && count != 0) begin
         for (int i = 0; i < OUTSTANDING_MAX; i++) begin
           jds[i] = jds[i+1];
           cancels[i] = cancels[i+1];
+          ages[i] = ages[i+1];
         end
         count--;
       end
       if (ld_done && count <= OUTSTANDING_MAX) begin
         jds[count] = ld_jd;
         cancels[count] = cancel_valid && cancel_occ[ld_jd[`BPD_JD_OCC]];
+        ages[count] = 0;
         count++;
       end
       job_count <= count;
       job_jd <= jds;
       job_cancelled <= cancels;
-      // Cycles a cancelled head job waits for its result, not counting
-      // cycles held by the consumer
-      if (take || !head_cancelled) begin
-        head_age <= 0;
-      end else if (!res_valid) begin
-        head_age <= head_age + 1;
-      end
+      job_age <= ages;
+      held <= res_valid && !res_ready;
     end
   end
 
@@ -99,12 +131,11 @@ module bpd_core_chk (
 
   // Results
   a_result_has_job :
-  assert property (@(posedge clk) disable iff (!armed) res_valid |-> job_count != 0)
+  assert property (@(posedge clk) disable iff (!armed) answer |-> job_count != 0)
   else $error("%m: result with no job loaded");
 
   a_result_in_load_order :
-  assert property (@(posedge clk) disable iff (!armed)
-      res_valid && job_count != 0 |-> res_jd == head_jd)
+  assert property (@(posedge clk) disable iff (!armed) answer && job_count != 0 |-> res_jd == head_jd)
   else $error("%m: result descriptor is not the oldest loaded job");
 
   a_result_stable :
@@ -122,16 +153,18 @@ module bpd_core_chk (
   else $error("%m: cancelled result reports a detection");
 
   a_cancelled_result :
-  assert property (@(posedge clk) disable iff (!armed) res_valid && head_cancelled && $past(
-      head_cancelled
-  ) && !$past(
-      res_valid
-  ) |-> res_data[`BPD_RES_CANCELLED])
+  assert property (@(posedge clk) disable iff (!armed)
+      answer && head_cancelled |-> res_data[`BPD_RES_CANCELLED])
   else $error("%m: result of a cancelled job without CANCELLED");
 
+  // Drops
+  a_drop_cancelled :
+  assert property (@(posedge clk) disable iff (!armed) drop_valid |-> drop_index >= 0)
+  else $error("%m: drop of slot %0d without a cancelled job of it", drop_slot);
+
   a_cancel_bound :
-  assert property (@(posedge clk) disable iff (!armed) head_age <= CANCEL_CYCLES)
-  else $error("%m: cancelled job without result for %0d cycles", head_age);
+  assert property (@(posedge clk) disable iff (!armed) oldest_age <= CANCEL_CYCLES)
+  else $error("%m: cancelled job neither answered nor dropped for %0d cycles", oldest_age);
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!armed) idle |-> ld_ready)
@@ -139,7 +172,9 @@ module bpd_core_chk (
 
   // Control outputs
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!armed) !$isunknown({ld_ready, idle, res_valid}))
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
+      {ld_ready, idle, res_valid, drop_valid}
+  ))
   else $error("%m: unknown control output");
 
   a_known_result :
@@ -161,6 +196,8 @@ bind bpd_core bpd_core_chk u_chk (
     .idle        (idle),
     .cancel_valid(cancel_valid),
     .cancel_occ  (cancel_occ),
+    .drop_valid  (drop_valid),
+    .drop_slot   (drop_slot),
     .res_valid   (res_valid),
     .res_ready   (res_ready),
     .res_jd      (res_jd),

@@ -9,6 +9,8 @@ module bpd_core_formal_chk (
     input logic [   `BPD_JD_W-1:0] ld_jd,
     input logic                    cancel_valid,
     input logic [`BPD_NUM_OCC-1:0] cancel_occ,
+    input logic                    drop_valid,
+    input logic [  `BPD_OCC_W-1:0] drop_slot,
     input logic                    res_valid,
     input logic                    res_ready,
     input logic [   `BPD_JD_W-1:0] res_jd,
@@ -47,6 +49,9 @@ module bpd_core_formal_chk (
   // W, bpd_seq raises cancel_valid in W + 2 and the age is 0 in W + 3, so age
   // 29 is cycle W + 32.
   localparam int STOP_CYCLES = 29;
+  // A stopped decode is gone three cycles later: its abort is registered, a
+  // loaded half may drop first, and its result shows in the next cycle.
+  localparam int LEAVE_CYCLES = STOP_CYCLES + 3;
   localparam int AGE_W = 6;
   localparam logic [`BPD_RES_W-1:0] CANCELLED_RESULT = `BPD_RES_W'(1) << `BPD_RES_CANCELLED;
 
@@ -60,43 +65,84 @@ module bpd_core_formal_chk (
 
   always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
 
-  // Jobs loaded and not yet answered, oldest first
+  // Jobs loaded and neither answered nor dropped, oldest first, with the
+  // cycles since each was cancelled
   logic [  `BPD_JD_W-1:0] queue_jd       [DEPTH];
   logic [      DEPTH-1:0] queue_cancel;
+  logic [      AGE_W-1:0] queue_age      [DEPTH];
   logic [    COUNT_W-1:0] count;
   logic                   held;
   logic                   answer;
-  logic [      AGE_W-1:0] age;
+  logic                   run_cancel_ref;
+  logic [      AGE_W-1:0] run_age;
   logic                   head_cancel;
   logic [  `BPD_JD_W-1:0] head_jd;
   logic                   overflow;
+  logic                   drop_found;
+  logic [    COUNT_W-1:0] drop_index;
+  logic                   late;
 
   // A result is new when the register was empty or was taken in the cycle before
   assign answer = res_valid && !held;
   assign head_cancel = count != '0 && queue_cancel[0];
   assign head_jd = queue_jd[0];
 
+  // A running job is the oldest one that has no result yet
+  assign run_cancel_ref = queue_cancel[answer];
+  assign run_age = queue_age[answer];
+
+  // A drop takes the newest cancelled job of its slot, never the one answered
+  // in the same cycle
+  always_comb begin
+    drop_found = 1'b0;
+    drop_index = '0;
+    late = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i < int'(count) && !(answer && i == 0) && queue_cancel[i] &&
+          queue_jd[i][`BPD_JD_OCC] == drop_slot) begin
+        drop_found = 1'b1;
+        drop_index = COUNT_W'(i);
+      end
+      if (i < int'(count) && queue_cancel[i] && queue_age[i] > AGE_W'(LEAVE_CYCLES)) late = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count        <= '0;
       queue_cancel <= '0;
       held         <= 1'b0;
-      age          <= '0;
       overflow     <= 1'b0;
     end else begin
       automatic logic [`BPD_JD_W-1:0] jds[DEPTH];
       automatic logic [DEPTH-1:0] cancels;
+      automatic logic [AGE_W-1:0] ages[DEPTH];
       automatic int n;
       jds = queue_jd;
       cancels = queue_cancel;
+      ages = queue_age;
       n = int'(count);
       for (int i = 0; i < DEPTH; i++) begin
+        if (i < n && cancels[i] && ages[i] != '1) ages[i] = ages[i] + 1'b1;
         if (cancel_valid && i < n && cancel_occ[jds[i][`BPD_JD_OCC]]) cancels[i] = 1'b1;
+      end
+      // The dropped job leaves first, as it is never the answered one
+      if (drop_valid && drop_found) begin
+        for (int i = 0; i < DEPTH - 1; i++) begin
+          if (i >= int'(drop_index)) begin
+            jds[i] = jds[i+1];
+            cancels[i] = cancels[i+1];
+            ages[i] = ages[i+1];
+          end
+        end
+        cancels[DEPTH-1] = 1'b0;
+        n = n - 1;
       end
       if (answer && n != 0) begin
         for (int i = 0; i < DEPTH - 1; i++) begin
           jds[i] = jds[i+1];
           cancels[i] = cancels[i+1];
+          ages[i] = ages[i+1];
         end
         cancels[DEPTH-1] = 1'b0;
         n = n - 1;
@@ -107,16 +153,15 @@ module bpd_core_formal_chk (
         end else begin
           jds[n] = ld_jd;
           cancels[n] = cancel_valid && cancel_occ[ld_jd[`BPD_JD_OCC]];
+          ages[n] = '0;
           n = n + 1;
         end
       end
       queue_jd     <= jds;
       queue_cancel <= cancels;
+      queue_age    <= ages;
       count        <= COUNT_W'(n);
       held         <= res_valid && !res_ready;
-      // Cycles since the oldest job was cancelled
-      if (answer || !head_cancel) age <= '0;
-      else if (age != '1) age <= age + 1'b1;
     end
   end
 
@@ -137,12 +182,16 @@ module bpd_core_formal_chk (
         res_data[`BPD_RES_CANCELLED], head_cancel ? "that was" : "that was not", res_data);
 
   a_cancel_stop: assert property (@(posedge clk) disable iff (off)
-      !(head_cancel && run_active && dec_busy && age >= AGE_W'(STOP_CYCLES)))
-    else $error("%m: cancelled decode still running after %0d cycles", age);
+      !(run_active && dec_busy && run_cancel_ref && run_age >= AGE_W'(STOP_CYCLES)))
+    else $error("%m: cancelled decode still running after %0d cycles", run_age);
 
-  a_cancel_answer: assert property (@(posedge clk) disable iff (off)
-      !(head_cancel && !res_valid && age >= AGE_W'(STOP_CYCLES)))
-    else $error("%m: cancelled job not answered after %0d cycles", age);
+  // Whatever the consumer does, a cancelled job is answered or dropped soon
+  // after a decode would have stopped
+  a_cancel_leave: assert property (@(posedge clk) disable iff (off) !late)
+    else $error("%m: cancelled job neither answered nor dropped after %0d cycles", LEAVE_CYCLES);
+
+  a_drop_job: assert property (@(posedge clk) disable iff (off) !drop_valid || drop_found)
+    else $error("%m: drop of slot %0d without a cancelled job of it", drop_slot);
 
   // Halves and the result register against the reference, the invariant of
   // the proof. Queue entries past the new result are the halves, a running
@@ -175,6 +224,10 @@ module bpd_core_formal_chk (
     queue_ok = half_state0 != 2'd3 && half_state1 != 2'd3 &&
         !(half_state0 == HALF_RUN && half_state1 == HALF_RUN) &&
         int'(count) == int'(taken[0]) + int'(taken[1]) + first;
+    // A job counts its age only from its cancel
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i < int'(count) && !queue_cancel[i] && queue_age[i] != '0) queue_ok = 1'b0;
+    end
     if (answer) begin
       queue_ok = queue_ok && queue_jd[0] == res_jd &&
           queue_cancel[0] == res_data[`BPD_RES_CANCELLED];
@@ -221,6 +274,8 @@ bind bpd_core bpd_core_formal_chk u_formal_chk (
     .ld_jd       (ld_jd),
     .cancel_valid(cancel_valid),
     .cancel_occ  (cancel_occ),
+    .drop_valid  (drop_valid),
+    .drop_slot   (drop_slot),
     .res_valid   (res_valid),
     .res_ready   (res_ready),
     .res_jd      (res_jd),

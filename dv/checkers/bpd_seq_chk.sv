@@ -24,6 +24,8 @@ module bpd_seq_chk (
     input logic [           `BPD_NUM_CORES-1:0] core_ld_ready,
     input logic                                 cancel_valid,
     input logic [             `BPD_NUM_OCC-1:0] cancel_occ,
+    input logic [           `BPD_NUM_CORES-1:0] core_drop,
+    input logic [`BPD_NUM_CORES*`BPD_OCC_W-1:0] core_drop_slot_flat,
     input logic                                 post_occ_push,
     input logic [               `BPD_OCC_W-1:0] post_occ_slot,
     input logic                                 post_info_valid,
@@ -33,6 +35,7 @@ module bpd_seq_chk (
     input logic                                 rec_sent,
     input logic [               `BPD_OCC_W-1:0] rec_sent_slot,
     input logic [             `BPD_NUM_OCC-1:0] active,
+    input logic [             `BPD_NUM_OCC-1:0] aborted,
     input logic [`BPD_NUM_OCC*`BPD_JOB_CNT_W-1:0] outstanding_flat
 );
 
@@ -56,6 +59,14 @@ module bpd_seq_chk (
   function automatic void report_failure(string message);
     error_count++;
     $error("%m: %s", message);
+  endfunction
+
+  // Jobs of a slot that bpd_post reports done or the cores drop in this cycle
+  function automatic int done_count(int slot);
+    done_count = int'(job_done && job_done_slot == slot);
+    for (int c = 0; c < `BPD_NUM_CORES; c++) begin
+      if (core_drop[c] && core_drop_slot_flat[c*`BPD_OCC_W+:`BPD_OCC_W] == slot) done_count++;
+    end
   endfunction
 
   // Front-end job in flight, buffers and slots seen from outside
@@ -196,6 +207,22 @@ module bpd_seq_chk (
       && !slot_info[post_info_slot] && slot_ended[post_info_slot])
   else report_failure("post_info twice, before tlast or for a free slot");
 
+  // A core drops only cancelled jobs, and never more than the slot has out
+  for (genvar c = 0; c < `BPD_NUM_CORES; c++) begin : g_drop
+    a_core_drop_owner :
+    assert property (@(posedge clk) disable iff (!armed) core_drop[c] |->
+        active[core_drop_slot_flat[c*`BPD_OCC_W+:`BPD_OCC_W]]
+        && aborted[core_drop_slot_flat[c*`BPD_OCC_W+:`BPD_OCC_W]])
+    else report_failure($sformatf("core %0d dropped a job of a slot that is not aborted", c));
+  end
+
+  for (genvar g = 0; g < SLOTS; g++) begin : g_done
+    a_done_outstanding :
+    assert property (@(posedge clk) disable iff (!armed)
+        done_count(g) <= int'(outstanding_flat[g*`BPD_JOB_CNT_W+:`BPD_JOB_CNT_W]))
+    else report_failure($sformatf("slot %0d: more jobs done or dropped than outstanding", g));
+  end
+
   a_job_done_owner :
   assert property (@(posedge clk) disable iff (!armed) job_done |-> active[job_done_slot]
       && outstanding_flat[job_done_slot*`BPD_JOB_CNT_W+:`BPD_JOB_CNT_W] != '0)
@@ -208,7 +235,8 @@ module bpd_seq_chk (
 
   a_known :
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
-      {fe_start, ld_done, buf_release, occ_release, cancel_valid, post_occ_push, post_info_valid}
+      {fe_start, ld_done, buf_release, occ_release, cancel_valid, post_occ_push, post_info_valid,
+       core_drop}
   ))
   else report_failure("unknown control output");
 
@@ -235,6 +263,8 @@ bind bpd_seq bpd_seq_chk u_chk (
     .core_ld_ready   (core_ld_ready),
     .cancel_valid    (cancel_valid),
     .cancel_occ      (cancel_occ),
+    .core_drop       (core_drop),
+    .core_drop_slot_flat(core_drop_slot_flat),
     .post_occ_push   (post_occ_push),
     .post_occ_slot   (post_occ_slot),
     .post_info_valid (post_info_valid),
@@ -244,5 +274,6 @@ bind bpd_seq bpd_seq_chk u_chk (
     .rec_sent        (rec_sent),
     .rec_sent_slot   (rec_sent_slot),
     .active          (active_reg),
+    .aborted         (aborted_reg),
     .outstanding_flat({outstanding_reg[3], outstanding_reg[2], outstanding_reg[1], outstanding_reg[0]})
 );

@@ -26,6 +26,8 @@ module bpd_seq_formal_chk (
     input logic                                fz_done,
     input logic                                rr_done,
     input logic [          `BPD_NUM_CORES-1:0] ld_done,
+    input logic [          `BPD_NUM_CORES-1:0] core_drop,
+    input logic [`BPD_NUM_CORES*`BPD_OCC_W-1:0] core_drop_slot_flat,
     input logic                                job_done,
     input logic [              `BPD_OCC_W-1:0] job_done_slot,
     input logic                                rec_sent,
@@ -101,6 +103,14 @@ module bpd_seq_formal_chk (
 
   assign fe_finish = fe_busy && (fz_seen || fz_done) && (rr_seen || rr_done);
 
+  // Jobs of a slot that the cores drop in this cycle
+  function automatic logic [CNT_W-1:0] dropped(int slot);
+    dropped = '0;
+    for (int c = 0; c < `BPD_NUM_CORES; c++) begin
+      if (core_drop[c] && core_drop_slot_flat[c*OCC_W+:OCC_W] == slot) dropped = dropped + 1'b1;
+    end
+  endfunction
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       abort_hit[s] = abort_last && live[s] && !recorded[s] &&
@@ -157,7 +167,7 @@ module bpd_seq_formal_chk (
           if (rec_sent && rec_sent_slot == s) recorded[s] <= 1'b1;
         end
         in_cores[s] <= in_cores[s] + CNT_W'(ld_done != '0 && fe_slot == s) -
-            CNT_W'(job_done && job_done_slot == s);
+            CNT_W'(job_done && job_done_slot == s) - dropped(s);
       end
       for (int b = 0; b < BUFS; b++) begin
         if (occ_start && occ_start_buf == b) begin
@@ -363,6 +373,8 @@ bind bpd_seq bpd_seq_formal_chk u_formal_chk (
     .fz_done        (fz_done),
     .rr_done        (rr_done),
     .ld_done        (ld_done),
+    .core_drop      (core_drop),
+    .core_drop_slot_flat(core_drop_slot_flat),
     .job_done       (job_done),
     .job_done_slot  (job_done_slot),
     .rec_sent       (rec_sent),

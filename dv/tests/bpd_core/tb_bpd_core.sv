@@ -17,6 +17,8 @@ interface bpd_core_if (input logic clk);
   logic idle;
   logic cancel_valid;
   logic [`BPD_NUM_OCC-1:0] cancel_occ;
+  logic drop_valid;
+  logic [`BPD_OCC_W-1:0] drop_slot;
   logic res_valid;
   logic res_ready;
   logic [`BPD_JD_W-1:0] res_jd;
@@ -53,6 +55,8 @@ module tb_bpd_core;
       .idle        (bus.idle),
       .cancel_valid(bus.cancel_valid),
       .cancel_occ  (bus.cancel_occ),
+      .drop_valid  (bus.drop_valid),
+      .drop_slot   (bus.drop_slot),
       .res_valid   (bus.res_valid),
       .res_ready   (bus.res_ready),
       .res_jd      (bus.res_jd),
@@ -85,7 +89,7 @@ module tb_bpd_core;
     bit must_cancel;
     bit may_cancel;
     longint cancel_cycle;
-    core_job behind;
+    bit dropped;
     longint load_cycle;
     longint result_cycle;
     bit loaded;
@@ -172,12 +176,43 @@ module tb_bpd_core;
     int ready_percent = 100;
     int ready_override = -1;
     int cancelled_seen = 0;
+    int dropped_seen = 0;
     int cancel_latency = 0;
     int retired = 0;
     longint last_progress = 0;
 
     function new(virtual bpd_core_if vif);
       this.vif = vif;
+    endfunction
+
+    // A cancelled job ends within the limit, whatever the consumer does
+    function void note_latency(core_job job, string how);
+      longint latency = job.result_cycle - job.cancel_cycle;
+      if (latency > cancel_latency) cancel_latency = int'(latency);
+      expect_true(latency <= CANCEL_LIMIT, $sformatf("%s: %s %0d cycles after the cancel", job.name, how,
+                                                     latency));
+    endfunction
+
+    // A drop takes the newest cancelled job of its slot, never the one whose
+    // result is showing
+    function void take_drop(bit [`BPD_OCC_W-1:0] slot);
+      int index = -1;
+      foreach (expected[i]) begin
+        if (expected[i].loaded && expected[i].must_cancel && expected[i].occ == int'(slot) &&
+            !(i == 0 && vif.res_valid))
+          index = i;
+      end
+      if (index < 0) begin
+        expect_true(0, $sformatf("drop of slot %0d without a cancelled job of it", slot));
+        return;
+      end
+      expected[index].result_cycle = cycle;
+      expected[index].dropped = 1;
+      expected[index].retired = 1;
+      dropped_seen++;
+      note_latency(expected[index], "drop");
+      expected.delete(index);
+      last_progress = cycle;
     endfunction
 
     function void check(core_job job, bit [`BPD_RES_W-1:0] res, bit [`BPD_JD_W-1:0] res_jd);
@@ -190,15 +225,10 @@ module tb_bpd_core;
                                               job.jd[`BPD_JD_JOB], job.jd[`BPD_JD_OCC]));
       // A decode that ends as the cancel arrives may report its result
       if (job.must_cancel && !(!cancelled && job.result_cycle <= job.cancel_cycle + 1)) begin
-        longint start = job.cancel_cycle;
-        if (job.behind != null && job.behind.result_cycle > start) start = job.behind.result_cycle;
         expect_true(cancelled, {what, ": CANCELLED missing"});
         expect_true(!detected, {what, ": cancelled result reports a detection"});
         cancelled_seen++;
-        if (job.result_cycle - start > cancel_latency) cancel_latency = int'(job.result_cycle - start);
-        expect_true(job.result_cycle - start <= CANCEL_LIMIT,
-                    $sformatf("%s: cancelled result %0d cycles after the cancel", what,
-                              job.result_cycle - start));
+        note_latency(job, "cancelled result");
         return;
       end
       if (job.may_cancel && cancelled) return;
@@ -224,6 +254,7 @@ module tb_bpd_core;
       forever begin
         @(negedge vif.clk);
         vif.res_ready = ($urandom_range(1, 100) <= (ready_override >= 0 ? ready_override : ready_percent));
+        if (vif.drop_valid) take_drop(vif.drop_slot);
         if (vif.res_valid && vif.res_ready) begin
           core_job job;
           if (expected.size() == 0) begin
@@ -471,6 +502,7 @@ module tb_bpd_core;
     int soft_bits[];
     bit [30:0] cinit;
     core_job first, second, third;
+    bit [1:0] halves_run = 2'b00;
     scoreboard.ready_percent = 100;
 
     // Cancel in mid-decode
@@ -488,26 +520,68 @@ module tb_bpd_core;
       pulse_cancel(4'b0001 << (trial % 4));
     end
 
-    // Cancel of a loaded half behind a decode that goes on
+    // Cancel of a loaded half behind a decode that goes on, with each half
+    // running once. The cancelled job is dropped without waiting for the
+    // decode. A lone job between the rounds moves the spare half.
+    for (int round = 0; round < 2; round++) begin
+      drain();
+      rntis_random(rntis);
+      cinit = 31'($urandom);
+      payload_random(140, payload);
+      coded_soft(payload, 140, rntis[1], 8, cinit, 12, 2.0, soft_bits);
+      if (round == 1 && halves_run[dut.spare_reg]) begin
+        submit(make_job("moves the spare half", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 0));
+        drain();
+      end
+      first = make_job("running, kept", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 0);
+      second = make_job("loaded, cancelled", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 2);
+      third = make_job("after the cancel", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 2);
+      submit(first);
+      submit(second);
+      wait_loaded(second);
+      @(negedge clk);
+      if (!first.retired) begin
+        halves_run[dut.run_half_reg] = 1'b1;
+        void'(mark_cancel(4'b0100));
+        pulse_cancel(4'b0100);
+        while (!second.retired) @(negedge clk);
+        expect_true(second.dropped && !first.retired,
+                    "cancelled loaded half not dropped ahead of the decode before it");
+      end else expect_true(0, "first job ended before its successor loaded");
+      submit(third);
+      drain();
+    end
+    expect_true(halves_run == 2'b11, "cancel behind a decode on both halves");
+
+    // Cancels while the consumer holds a result: a loaded half and then the
+    // running job leave without a result, and the held result stays
     drain();
+    scoreboard.ready_override = 0;
     rntis_random(rntis);
     cinit = 31'($urandom);
+    payload_random(12, payload);
+    coded_soft(payload, 12, rntis[0], 1, cinit, 12, 0.0, soft_bits);
+    first = make_job("held result", 12, 1, 8, soft_bits, cinit, rntis, 4'b0001, 0);
     payload_random(140, payload);
-    coded_soft(payload, 140, rntis[1], 8, cinit, 12, 2.0, soft_bits);
-    first = make_job("running, kept", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 0);
-    second = make_job("loaded, cancelled", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 2);
-    third = make_job("after the cancel", 140, 8, 8, soft_bits, cinit, rntis, 4'b0010, 2);
+    coded_soft(payload, 140, rntis[0], 16, cinit, 12, 0.0, soft_bits);
+    second = make_job("running behind a held result", 140, 16, 8, soft_bits, cinit, rntis, 4'b0001, 1);
+    third = make_job("loaded behind a held result", 140, 16, 8, soft_bits, cinit, rntis, 4'b0001, 2);
     submit(first);
     submit(second);
-    wait_loaded(second);
-    @(negedge clk);
-    if (!first.retired) begin
-      void'(mark_cancel(4'b0100));
-      pulse_cancel(4'b0100);
-      // The loaded half can only retire after the decode ahead of it
-      second.behind = first;
-    end else expect_true(0, "first job ended before its successor loaded");
     submit(third);
+    wait_loaded(third);
+    while (!bus.res_valid) @(negedge clk);
+    expect_true(!second.retired && bus.res_jd == first.jd, "first result held with the second job running");
+    void'(mark_cancel(4'b0100));
+    pulse_cancel(4'b0100);
+    repeat (CANCEL_LIMIT) @(negedge clk);
+    expect_true(third.dropped, "loaded half not dropped while a result is held");
+    void'(mark_cancel(4'b0010));
+    pulse_cancel(4'b0010);
+    repeat (CANCEL_LIMIT) @(negedge clk);
+    expect_true(second.dropped, "cancelled decode not dropped while a result is held");
+    expect_true(!first.retired && bus.res_valid && bus.res_jd == first.jd, "held result lost");
+    scoreboard.ready_override = -1;
     drain();
 
     // Cancel of the running and the loaded half of one slot
@@ -589,8 +663,8 @@ module tb_bpd_core;
     expect_true(bus.idle && bus.ld_ready && !bus.res_valid, "idle and ready at the end");
     expect_true(saturated_jobs > 0, "a model path metric reached 4095");
     expect_true(scoreboard.cancelled_seen >= 6, "cancelled decodes seen");
-    $display("cancelled results %0d, longest cancel latency %0d cycles", scoreboard.cancelled_seen,
-             scoreboard.cancel_latency);
+    $display("cancelled results %0d, drops %0d, longest cancel latency %0d cycles",
+             scoreboard.cancelled_seen, scoreboard.dropped_seen, scoreboard.cancel_latency);
     $display("jobs %0d, detections %0d, saturated metrics %0d, checks %0d", job_count, detected_jobs,
              saturated_jobs, checks);
     if (failures == 0) $display("TEST PASSED: %0d results", scoreboard.retired);

@@ -58,6 +58,7 @@ class Occasion;
   int buf_release_time = -1;
   int slot_release_time = -1;
   int rec_time = -1;
+  int quiet_time = -1;
   int issued;
   int done;
   int results;
@@ -129,6 +130,8 @@ module tb_bpd_seq;
   logic [CORES-1:0] core_idle;
   wire cancel_valid;
   wire [SLOTS-1:0] cancel_occ;
+  logic [CORES-1:0] core_drop = '0;
+  logic [CORES*2-1:0] core_drop_slot_flat = '0;
   wire post_occ_push;
   wire [1:0] post_occ_slot;
   wire post_info_valid;
@@ -181,6 +184,8 @@ module tb_bpd_seq;
       .core_idle            (core_idle),
       .cancel_valid         (cancel_valid),
       .cancel_occ           (cancel_occ),
+      .core_drop            (core_drop),
+      .core_drop_slot_flat  (core_drop_slot_flat),
       .post_occ_push        (post_occ_push),
       .post_occ_slot        (post_occ_slot),
       .post_info_valid      (post_info_valid),
@@ -211,6 +216,7 @@ module tb_bpd_seq;
   int      fast_cores = 0;
   int      core_choices[CORES];
   int      idle_choices = 0;
+  int      core_drops = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -326,12 +332,25 @@ module tb_bpd_seq;
     end
   end
 
-  // Cores: the oldest job decodes, a cancel ends it early
-  for (genvar c = 0; c < CORES; c++) begin : g_core
-    initial begin
-      forever begin
-        @(negedge clk);
-        if (!rst_n || core_jobs[c].size() == 0) continue;
+  // Cores: the oldest job decodes and a cancel ends it early with a result.
+  // A cancelled job behind it leaves at once through core_drop, one a cycle.
+  initial begin
+    forever begin
+      @(negedge clk);
+      core_drop = '0;
+      if (!rst_n) continue;
+      for (int c = 0; c < CORES; c++) begin
+        for (int i = 1; i < core_jobs[c].size(); i++) begin
+          if (core_jobs[c][i].cancelled) begin
+            core_drop[c] = 1'b1;
+            core_drop_slot_flat[c*2+:2] = core_jobs[c][i].occ.slot[1:0];
+            core_jobs[c][i].occ.done++;
+            core_jobs[c].delete(i);
+            core_drops++;
+            break;
+          end
+        end
+        if (core_jobs[c].size() == 0) continue;
         if (core_jobs[c][0].decode_cycles > 0 && !core_jobs[c][0].cancelled) begin
           core_jobs[c][0].decode_cycles--;
           continue;
@@ -474,6 +493,25 @@ module tb_bpd_seq;
             slot_occ[s] = null;
             os_owned[s] = 1'b0;
           end
+        end
+      end
+    end
+  end
+
+  // A slot is released soon after its tlast, its record, its buffer and its
+  // last job, also when a core dropped that job
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        automatic Occasion occ = slot_occ[s];
+        if (occ != null && occ.end_time >= 0 && occ.rec_time >= 0 && occ.buf_release_time >= 0
+            && occ.done == occ.issued && !(fe_job != null && fe_job.occ == occ)) begin
+          if (occ.quiet_time < 0) occ.quiet_time = now;
+          else if (now > occ.quiet_time + RELEASE_SLACK)
+            fail($sformatf("slot of occasion %0d not released %0d cycles after its last job", occ.id,
+                           now - occ.quiet_time));
+        end else if (occ != null) begin
+          occ.quiet_time = -1;
         end
       end
     end
@@ -710,9 +748,10 @@ module tb_bpd_seq;
     end
     if (idle_choices == 0 || core_choices[0] == 0 || core_choices[1] == 0)
       fail("core choice not exercised");
+    if (core_drops == 0) fail("no job dropped by a core");
     errors += dut.u_chk.error_count;
-    $display("occasions %0d, jobs on core 0 %0d, core 1 %0d, on an idle core %0d", all_occ.size(),
-             core_choices[0], core_choices[1], idle_choices);
+    $display("occasions %0d, jobs on core 0 %0d, core 1 %0d, on an idle core %0d, dropped %0d",
+             all_occ.size(), core_choices[0], core_choices[1], idle_choices, core_drops);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
