@@ -236,7 +236,9 @@ bpd_post
 bpd_post takes res_* of both cores, keeps a small result buffer per core so
 that a core whose job finishes ahead of the older job on the other core can
 go on, retires in job order, and sends the records through a 16-beat record
-queue. It keeps the occasion list in acceptance order from post_occ_push and
+queue. A result of an aborted occasion is dropped wherever it waits in the
+buffers, and one held at a full buffer is taken in to be dropped. bpd_post
+keeps the occasion list in acceptance order from post_occ_push and
 post_info_*, emits ABORTED records on abort_valid for every listed occasion of
 the context that has no record yet, and reports job_done, rec_sent and the
 ev_* events.
@@ -859,8 +861,15 @@ job ends ahead of the older job on the other core can hand over its result
 and go on. An entry keeps the result, descriptor bits 33:0 and the RNTI value
 that the result's RNTI index selects. We mask the payload to A bits as the
 result is written, so no shifter sits in front of the duplicate compare.
-Results that are CANCELLED or belong to an aborted occasion are dropped from
-the buffer heads at any time, one per cycle, each with ``job_done``.
+Results that are CANCELLED or belong to an aborted occasion are dropped at any
+time, one per cycle in which no result is taken, each with ``job_done``: a
+buffer head first, then an entry behind a head that waits, then one taken in
+at a full buffer. A core's result at the input of a full buffer is held, but
+when it is one to drop we raise ``res_ready`` for it one cycle later and keep
+its slot in a one-entry drop register per core. The decision is registered,
+so ``res_ready`` still comes from flops. This keeps the result of an aborted
+occasion from waiting behind a result whose predecessor still decodes on the
+other core, which would keep its slot owned for up to a whole decode.
 
 The occasion list is a set of listed slots with its own age matrix. A slot is
 listed from ``post_occ_push`` until its occasion record is loaded. The oldest

@@ -672,6 +672,7 @@ module bpd_post_props (
   logic [RES_W+JOB_W+1:0] rb_entry [CORES][2];
   logic [3:0] entries [SLOTS];
   logic [2:0] buffered [SLOTS];
+  logic [1:0] spilled [SLOTS];
   logic [SLOTS-1:0] hit_out;
   logic [SLOTS-1:0] hit_near;
   logic [SLOTS-1:0] ready_set;
@@ -682,8 +683,12 @@ module bpd_post_props (
     for (int s = 0; s < SLOTS; s++) begin
       entries[s] = '0;
       buffered[s] = '0;
+      spilled[s] = '0;
     end
     for (int c = 0; c < CORES; c++) begin
+      if (u_dut.spill_valid_reg[c]) begin
+        spilled[u_dut.spill_slot_reg[c]] = spilled[u_dut.spill_slot_reg[c]] + 2'd1;
+      end
       for (int i = 0; i < 2; i++) begin
         rb_entry[c][i] = u_dut.rb_entry_reg[c*2+int'(u_dut.rb_rd_reg[c]^1'(i))][RES_W+JOB_W+1:0];
       end
@@ -775,6 +780,13 @@ module bpd_post_props (
       for (int c = 0; c < CORES; c++) begin
         assert (u_dut.rb_count_reg[c] <= 2'd2 && core_count[c] <= 2'd2);
         assert (u_dut.rb_wr_reg[c] == (u_dut.rb_rd_reg[c] ^ u_dut.rb_count_reg[c][0]));
+        // A result taken in to be dropped is of an aborted occasion, and so
+        // is the held result that the drop register was set for
+        if (u_dut.spill_valid_reg[c]) assert (hit[u_dut.spill_slot_reg[c]]);
+        if (u_dut.held_drop_reg[c]) begin
+          assert (past_hold[c] && (past_data[c][`BPD_RES_CANCELLED]
+              || u_dut.aborted_reg[past_jd[c][OCC_W-1:0]]));
+        end
         for (int i = 0; i < SEQ; i++) begin
           if (seq_valid[c][i] && !hit_near[seq_slot[c][i]]) begin
             assert (listed[seq_slot[c][i]] && info[seq_slot[c][i]] && !malformed[seq_slot[c][i]]);
@@ -800,7 +812,8 @@ module bpd_post_props (
       end
       for (int s = 0; s < SLOTS; s++) begin
         assert (jobs[s] <= CNT_W'(JOBS_MAX));
-        assert (accepted[s] - done[s] == CNT_W'(buffered[s]) + CNT_W'(job_done && job_done_slot == OCC_W'(s)));
+        assert (accepted[s] - done[s] == CNT_W'(buffered[s]) + CNT_W'(spilled[s])
+            + CNT_W'(job_done && job_done_slot == OCC_W'(s)));
         if (owed[s] && !hit[s]) begin
           assert (issued[s] <= jobs[s]);
           if (!info[s]) assert (issued[s] == '0);

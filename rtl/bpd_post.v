@@ -3,8 +3,9 @@
 // listed occasion takes them in job order into a one-entry retire register.
 // In the next stage we check the taken detection against the occasion's
 // reported ones, build its record and pass it beat by beat into the record
-// queue. An abort lists its occasions and their ABORTED records go ahead of
-// anything the retire side has not yet taken.
+// queue. An abort lists its occasions, their ABORTED records go ahead of
+// anything the retire side has not yet taken, and their results are dropped
+// wherever they wait.
 
 `include "bpd_defs.vh"
 
@@ -90,6 +91,12 @@ module bpd_post (
   reg [CORES-1:0] rb_wr_reg;
   reg [1:0] rb_count_reg[0:CORES-1];
 
+  // A result held at a full buffer that will be dropped, and one taken in to
+  // be dropped
+  reg [CORES-1:0] held_drop_reg;
+  reg [CORES-1:0] spill_valid_reg;
+  reg [OCC_W-1:0] spill_slot_reg[0:CORES-1];
+
   // Occasion list and counts
   reg [SLOTS-1:0] listed_reg;
   reg [SLOTS-1:0] info_reg;
@@ -124,11 +131,14 @@ module bpd_post (
   reg job_done_reg;
   reg [OCC_W-1:0] job_done_slot_reg;
 
-  // Result buffer heads
+  // Result buffer heads and the entries behind them
   reg [CORES-1:0] head_valid;
   reg [ENT_W-1:0] head_entry[0:CORES-1];
   reg [CORES-1:0] head_drop;
   reg [CORES-1:0] head_match;
+  reg [ENT_W-1:0] tail_entry[0:CORES-1];
+  reg [CORES-1:0] tail_drop;
+  reg [CORES-1:0] rb_full;
 
   // Occasion selection
   reg [SLOTS-1:0] slot_ctx_hit;
@@ -152,6 +162,8 @@ module bpd_post (
     for (c = 0; c < CORES; c = c + 1) begin
       head_valid[c] = (rb_count_reg[c] != 2'd0);
       head_entry[c] = rb_entry_reg[c*RB_DEPTH+rb_rd_reg[c]];
+      rb_full[c] = (rb_count_reg[c] == RB_DEPTH);
+      tail_entry[c] = rb_entry_reg[c*RB_DEPTH+!rb_rd_reg[c]];
     end
   end
 
@@ -210,14 +222,28 @@ module bpd_post (
           || aborted_reg[head_entry[c][`BPD_RES_W+1:`BPD_RES_W]]);
       head_match[c] = head_valid[c] && !head_drop[c] && take_open
           && (|(retire_head & next_job_hit[c*SLOTS+:SLOTS]));
+      tail_drop[c] = rb_full[c] && (tail_entry[c][`BPD_RES_CANCELLED]
+          || aborted_reg[tail_entry[c][`BPD_RES_W+1:`BPD_RES_W]]);
     end
   end
 
   wire take = |head_match;
   wire take_core = !head_match[0];
-  wire [CORES-1:0] drop_pick = take ? {CORES{1'b0}} :
-      head_drop[0] ? 2'b01 : head_drop[1] ? 2'b10 : 2'b00;
-  wire [CORES-1:0] rb_pop = (take ? (2'b01 << take_core) : 2'b00) | drop_pick;
+
+  // One drop a cycle in which nothing is taken: a buffer head, else an entry
+  // behind a head that waits, else a result taken in at a full buffer. Each
+  // is reported with job_done.
+  wire [CORES-1:0] head_pick = head_drop[0] ? 2'b01 : head_drop[1] ? 2'b10 : 2'b00;
+  wire [CORES-1:0] tail_pick = (|head_drop) ? 2'b00 :
+      tail_drop[0] ? 2'b01 : tail_drop[1] ? 2'b10 : 2'b00;
+  wire [CORES-1:0] spill_pick = (|head_drop || |tail_drop) ? 2'b00 :
+      spill_valid_reg[0] ? 2'b01 : spill_valid_reg[1] ? 2'b10 : 2'b00;
+  wire drop_any = |head_drop || |tail_drop || |spill_valid_reg;
+  wire [OCC_W-1:0] drop_slot = (|head_drop) ? head_entry[head_pick[1]][`BPD_RES_W+1:`BPD_RES_W] :
+      (|tail_drop) ? tail_entry[tail_pick[1]][`BPD_RES_W+1:`BPD_RES_W] : spill_slot_reg[spill_pick[1]];
+  wire [CORES-1:0] head_pop = take ? (2'b01 << take_core) : head_pick;
+  wire [CORES-1:0] tail_pop = take ? {CORES{1'b0}} : tail_pick;
+  wire [CORES-1:0] spill_pop = take ? {CORES{1'b0}} : spill_pick;
 
   // Retire of the taken result, while the serializer is free
   wire retire = retire_valid_reg && ser_free;
@@ -336,8 +362,12 @@ module bpd_post (
 
   wire none_found = abort_q_reg && !(|abort_match) && !(abort_load && slot_ctx_hit[abort_slot]);
 
-  // Result buffers
-  wire [CORES-1:0] rb_push = res_valid & res_ready;
+  // Result buffers. A full buffer also takes in a held result that will be
+  // dropped, one per core, so that it never waits for a decode on the other
+  // core. The decision comes from a register, because res_ready reaches the
+  // core's run end in the same cycle.
+  wire [CORES-1:0] rb_push = res_valid & res_ready & ~rb_full;
+  wire [CORES-1:0] spill_push = res_valid & res_ready & rb_full;
 
   // The payload is masked to A bits on the way in, which keeps the shifter
   // off the duplicate compare.
@@ -373,12 +403,36 @@ module bpd_post (
       end
     end else begin
       for (c = 0; c < CORES; c = c + 1) begin
-        if (rb_push[c]) begin
-          rb_entry_reg[c*RB_DEPTH+rb_wr_reg[c]] <= rb_new[c];
-          rb_wr_reg[c] <= !rb_wr_reg[c];
+        if (rb_push[c]) rb_entry_reg[c*RB_DEPTH+rb_wr_reg[c]] <= rb_new[c];
+        // A push needs room and an entry behind the head leaves a full
+        // buffer, so they never meet.
+        if (rb_push[c] || tail_pop[c]) rb_wr_reg[c] <= !rb_wr_reg[c];
+        if (head_pop[c]) rb_rd_reg[c] <= !rb_rd_reg[c];
+        rb_count_reg[c] <= rb_count_reg[c] + {1'b0, rb_push[c]} - {1'b0, head_pop[c]}
+            - {1'b0, tail_pop[c]};
+      end
+    end
+  end
+
+  // Held results to drop, and the one taken in per core
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_drop_reg   <= {CORES{1'b0}};
+      spill_valid_reg <= {CORES{1'b0}};
+      for (c = 0; c < CORES; c = c + 1) begin
+        spill_slot_reg[c] <= {OCC_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < CORES; c = c + 1) begin
+        held_drop_reg[c] <= res_valid[c] && !res_ready[c]
+            && (res_data_flat[c*`BPD_RES_W+`BPD_RES_CANCELLED]
+                || aborted_reg[res_jd_flat[c*`BPD_JD_W+:OCC_W]]);
+        if (spill_push[c]) begin
+          spill_valid_reg[c] <= 1'b1;
+          spill_slot_reg[c]  <= res_jd_flat[c*`BPD_JD_W+:OCC_W];
+        end else if (spill_pop[c]) begin
+          spill_valid_reg[c] <= 1'b0;
         end
-        if (rb_pop[c]) rb_rd_reg[c] <= !rb_rd_reg[c];
-        rb_count_reg[c] <= rb_count_reg[c] + {1'b0, rb_push[c]} - {1'b0, rb_pop[c]};
       end
     end
   end
@@ -520,8 +574,8 @@ module bpd_post (
       abort_q_reg <= abort_valid;
       abort_ctx_q_reg <= abort_ctx;
       none_found_reg <= none_found;
-      job_done_reg <= |rb_pop;
-      job_done_slot_reg <= take ? head_slot : head_entry[drop_pick[1]][`BPD_RES_W+1:`BPD_RES_W];
+      job_done_reg <= take || drop_any;
+      job_done_slot_reg <= take ? head_slot : drop_slot;
     end
   end
 
@@ -583,7 +637,7 @@ module bpd_post (
     end
   end
 
-  assign res_ready     = {rb_count_reg[1] != RB_DEPTH, rb_count_reg[0] != RB_DEPTH};
+  assign res_ready     = ~rb_full | (held_drop_reg & ~spill_valid_reg);
   assign job_done      = job_done_reg;
   assign job_done_slot = job_done_slot_reg;
   assign rec_sent      = rec_sent_reg;

@@ -23,10 +23,16 @@ module bpd_post_chk (
     input logic [               `BPD_OCC_W-1:0] retire_slot,
     input logic [               `BPD_JOB_W-1:0] retire_job,
     input logic                                 q_full,
-    input logic [                          4:0] q_count
+    input logic [                          4:0] q_count,
+    input logic [             `BPD_NUM_OCC-1:0] aborted,
+    input logic [           `BPD_NUM_CORES-1:0] head_wait,
+    input logic [           `BPD_NUM_CORES-1:0] tail_wait
 );
 
   localparam int SLOTS = `BPD_NUM_OCC;
+  // A result of an aborted occasion waits only for the takes and drops of
+  // the results around it, a few cycles, and never for a decode.
+  localparam int DROP_WAIT = 16;
 
   // Checks hold off until a first reset has been applied, because the design
   // and the registers here start from a random state.
@@ -89,6 +95,32 @@ module bpd_post_chk (
         res_data_flat[c*`BPD_RES_W+:`BPD_RES_W]
     ))
     else report_failure($sformatf("core %0d result dropped or changed before res_ready", c));
+  end
+
+  // Results of aborted occasions, at a core's input and in the buffers
+  int held_age[`BPD_NUM_CORES];
+  int head_age[`BPD_NUM_CORES];
+  int tail_age[`BPD_NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < `BPD_NUM_CORES; c++) begin
+      automatic logic [`BPD_OCC_W-1:0] slot = res_jd_flat[c*`BPD_JD_W+:`BPD_OCC_W];
+      if (!rst_n || !(res_valid[c] && !res_ready[c]
+          && (res_data_flat[c*`BPD_RES_W+`BPD_RES_CANCELLED] || aborted[slot]))) begin
+        held_age[c] <= 0;
+      end else begin
+        held_age[c] <= held_age[c] + 1;
+      end
+      head_age[c] <= (!rst_n || !head_wait[c]) ? 0 : head_age[c] + 1;
+      tail_age[c] <= (!rst_n || !tail_wait[c]) ? 0 : tail_age[c] + 1;
+    end
+  end
+
+  for (genvar c = 0; c < `BPD_NUM_CORES; c++) begin : g_drop
+    a_drop_wait :
+    assert property (@(posedge clk) disable iff (!armed)
+        held_age[c] <= DROP_WAIT && head_age[c] <= DROP_WAIT && tail_age[c] <= DROP_WAIT)
+    else report_failure($sformatf("core %0d: result of an aborted occasion waits", c));
   end
 
   // Record stream
@@ -170,5 +202,8 @@ bind bpd_post bpd_post_chk u_chk (
     .retire_slot  (retire_slot),
     .retire_job   (result[`BPD_RES_W+2+:`BPD_JOB_W]),
     .q_full       (queue_full),
-    .q_count      (u_recq.count_reg)
+    .q_count      (u_recq.count_reg),
+    .aborted      (aborted_reg),
+    .head_wait    (head_drop & ~head_pop),
+    .tail_wait    (tail_drop & ~tail_pop)
 );

@@ -732,6 +732,36 @@ module tb_bpd_post;
     $display("abort: last ABORTED record left %0d cycles after the CMD write", abort_latency_max);
   endtask
 
+  // A result of an aborted occasion behind a head that waits for the other
+  // core, once in the buffer behind the head and once held at the input of a
+  // full buffer. Both are dropped while the other core's job still decodes.
+  task automatic phase_drop_behind();
+    Occasion occ;
+    Occasion other;
+    ready_mode = 0;
+    for (int round = 0; round < 2; round++) begin
+      occ = make_occasion(2 + round, 0, 50, 3);
+      foreach (occ.results[j]) occ.results[j].core = (j == 0) ? 0 : 1;
+      run_occasion(occ, 1, 1, 0);
+      for (int j = 1; j < occ.results.size(); j++) occ.results[j].hold = 0;
+      other = make_occasion(1, 0, 50, 3);
+      while (other.ctx == occ.ctx) other.ctx = rng.range(0, 7);
+      other.results[0].core = 1;
+      run_occasion(other, 1, 0, 0);
+      while (!other.results[0].shown) @(negedge clk);
+      if (round == 0) while (!other.results[0].taken) @(negedge clk);
+      repeat (5) @(negedge clk);
+      if (other.results[0].taken == (round == 1)) fail("aborted result not where the round puts it");
+      abort_context(other.ctx);
+      repeat (24) @(negedge clk);
+      if (other.job_done_count != 1)
+        fail($sformatf("round %0d: result of an aborted occasion waits behind a held job", round));
+      if (occ.results[0].shown) fail("held job shown before the check");
+      occ.results[0].hold = 0;
+      drain(20_000);
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (TIMEOUT_CYCLES) @(posedge clk);
@@ -763,6 +793,8 @@ module tb_bpd_post;
     $display("t=%0d: %s done, %0d errors", now, "phase_overflow", errors);
     phase_aborts();
     $display("t=%0d: %s done, %0d errors", now, "phase_aborts", errors);
+    phase_drop_behind();
+    $display("t=%0d: %s done, %0d errors", now, "phase_drop_behind", errors);
 
     for (int n = 0; n < 5000 && (core_queue[0].size() != 0 || core_queue[1].size() != 0); n++)
       @(negedge clk);
