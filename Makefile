@@ -91,7 +91,8 @@ BPD_TOP_TESTS := \
   phases:+test=phases \
   reset_phase:+test=reset_phase \
   list_rnti:+test=list_rnti \
-  abort_slot:+test=abort_slot
+  abort_slot:+test=abort_slot \
+  abort_release:+test=abort_release
 
 # SSB synchronizer: unit tests (dv/tests/<name>/, top tb_<name>) and
 # top-level tests (dv/bss_tb/, top tb_bss_top), name then plusargs

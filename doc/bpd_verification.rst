@@ -268,6 +268,16 @@ abort_slot      aborts while a job of the occasion is in the front end (AL 8,
                 end finishes its buffer read, so a first version of this test,
                 which expected the slot free as soon as the ABORTED record had
                 left, failed. The specification now states that bound
+abort_release   aborts while jobs of the context wait in a core's spare half
+                behind a decode of another context. Two occasions of 64 CCEs
+                stream back to back from a reset, with 8 to 11 jobs ahead and
+                4 behind, or 4 ahead and 8 behind, and the ABORT write is swept
+                over the decodes ahead (every 25 cycles from 3,400 to 5,200
+                after the last beat for the 8-job case). STATUS bit 12 and the
+                BUSY slot bit are read on every other cycle and must clear
+                within the specification's 320 cycles. The sweeps must meet a
+                waiting job in both halves of both cores, and on both cores at
+                once
 ==============  ================================================================
 
 ``phases`` and ``reset_phase`` check that each abort or reset met the phase

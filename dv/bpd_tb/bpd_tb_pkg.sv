@@ -401,6 +401,9 @@ package bpd_tb_pkg;
     // An abort that finds nothing sets ABORT_DONE by this cycle
     bit empty;
     longint due;
+    // Per core, the load number of the first job of the context loaded
+    // behind a job of another context, or -1
+    longint behind[2];
   endclass
 
   // Ledger of accepted occasions against records and counters
@@ -466,7 +469,12 @@ package bpd_tb_pkg;
     bpd_occ slot_occ[4];
     bpd_occ buf_occ[2];
     int core_ctx[2][$];
+    longint core_loads[2];
     bit recq_full;
+
+    // Cleared by a test that polls BUSY and STATUS itself and reports an
+    // owned bit that overstays once per abort rather than at every read
+    bit check_owned_reads = 1;
 
     // Cover points
     covergroup cg_malformed with function sample (int mal_reason, int occ_ncce, int length_class);
@@ -818,6 +826,7 @@ package bpd_tb_pkg;
       foreach (slot_occ[i]) slot_occ[i] = null;
       foreach (buf_occ[i]) buf_occ[i] = null;
       foreach (core_ctx[c]) core_ctx[c].delete();
+      core_loads = '{0, 0};
       recq_full = 0;
       occs.delete();
       current = null;
@@ -1142,7 +1151,7 @@ package bpd_tb_pkg;
         live_reads++;
         if (value[31:5] != 0 || (value[4:0] & ~open) != (irq_expected & ~open))
           fail($sformatf("IRQ_STATUS %b, expected %b (open %b)", value[4:0], irq_expected, open));
-      end else if (a == `BPD_REG_BUSY) begin
+      end else if (a == `BPD_REG_BUSY && check_owned_reads) begin
         int lo = owned_hist[0], hi = owned_hist[0] + maybe_hist[0], hi_sure = owned_hist[0];
         int slots = $countones(value[3:0]);
         foreach (owned_hist[h]) begin
@@ -1155,7 +1164,8 @@ package bpd_tb_pkg;
             (hi_sure == 0 && value[9:8] != 0))
           fail($sformatf("BUSY %h with %0d to %0d occasions owned (%s)", value, lo, hi,
                          owned_text()));
-      end else if (a >= `BPD_REG_CTX_BASE && a < 12'h500 && a[6:0] == `BPD_CTX_STATUS) begin
+      end else if (a >= `BPD_REG_CTX_BASE && a < 12'h500 && a[6:0] == `BPD_CTX_STATUS &&
+                   check_owned_reads) begin
         int c = (a - `BPD_REG_CTX_BASE) >> 7;
         bit all_on = 1, all_off = 1;
         foreach (owned_ctx_hist[h]) begin
@@ -1182,6 +1192,13 @@ package bpd_tb_pkg;
           if (!occs[i].ended || occs[i].last_cycle == cycle) occs[i].must_abort = 1;
           note.occs.push_back(occs[i]);
         end
+      foreach (core_ctx[c]) begin
+        note.behind[c] = -1;
+        if (core_ctx[c].size() > 1 && core_ctx[c][0] != ctx)
+          for (int j = core_ctx[c].size() - 1; j >= 1; j--)
+            if (core_ctx[c][j] == ctx)
+              note.behind[c] = core_loads[c] - longint'(core_ctx[c].size()) + longint'(j);
+      end
       if (note.occs.size() == 0) begin
         note.empty = 1;
         note.due = cycle + 8;
@@ -1232,6 +1249,7 @@ package bpd_tb_pkg;
         end
         if (e.ld_done[c]) begin
           core_ctx[c].push_back(int'(e.fe_jd[`BPD_JD_CTX]));
+          core_loads[c]++;
           if (slot_occ[e.fe_jd[`BPD_JD_OCC]] != null) slot_occ[e.fe_jd[`BPD_JD_OCC]].loaded++;
         end
       end

@@ -369,6 +369,7 @@ package bpd_test_pkg;
         "reset_phase": test_reset_phase();
         "list_rnti": test_list_rnti();
         "abort_slot": test_abort_slot();
+        "abort_release": test_abort_release();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -2076,6 +2077,212 @@ package bpd_test_pkg;
         expect_that(released >= 0, $sformatf("slot still owned %0d cycles after the abort", owned));
         drain();
       end
+      sink.manual = 0;
+    endtask
+
+    // Slot and buffer release after an abort whose jobs wait in a core's
+    // spare half behind a decode of another context
+
+    // Which spare halves the sweep of a configuration must find holding a
+    // job of the aborted context behind another context's decode, as bits
+    // 2 core + half, and whether both cores must be met at once
+    typedef struct {
+      string name;
+      int first_ctx;
+      int first_m[3];
+      int second_ctx;
+      int second_m[3];
+      int abort_ctx;
+      int lo;
+      int hi;
+      int step;
+      bit [3:0] aim;
+      bit aim_both;
+    } release_case_t;
+
+    // One size (A = 140), RNTI 0x1234 alone, set 0 common, set 1 off, M_L at
+    // AL 4, 8 and 16
+    function bpd_ctx_cfg cfg_release(int m[3]);
+      bpd_ctx_cfg c = new();
+      c.coreset = 0;
+      c.lsize = 8;
+      c.ncce = 64;
+      c.nid = 16'd2;
+      c.ue_rnti = 16'd2;
+      c.size = '{140, 0, 0, 0};
+      c.rnti = '{16'h1234, 16'h0, 16'h0, 16'h0};
+      c.rnti_en = 4'b0001;
+      c.set_en = '{1, 0};
+      c.set_sizes = '{4'b0001, 4'b0000};
+      c.set_rntis = '{4'b0001, 4'b0000};
+      c.m[0] = '{0, 0, m[0], m[1], m[2]};
+      return c;
+    endfunction
+
+    // Noiseless occasion at slot 1, DCIs on the first job and on the last
+    // job clear of it
+    function bpd_occ_item release_occ(int ctx);
+      bpd_occ_item item = new_occ(ctx, 1);
+      item.place(sb.model.active[ctx], 0, 16'h1234, 20, 0.0);
+      for (int j = item.expansion.jobs.size() - 1; j > 0; j--)
+        if (!item.overlaps(item.expansion.jobs[j].f, item.expansion.jobs[j].al_code)) begin
+          item.place(sb.model.active[ctx], j, 16'h1234, 20, 0.0);
+          break;
+        end
+      item.frame();
+      return item;
+    endfunction
+
+    // One point from reset: both occasions back to back, the ABORT write
+    // delay cycles after the last beat, then STATUS and BUSY read in turn
+    // with no idle cycle between accesses until both show the slot free.
+    // Figures are cycles after the write, -1 where never seen.
+    task release_point(release_case_t k, int delay, output int slot, output int status_last,
+                       output int busy_last, output int record_at, output longint behind[2]);
+      bpd_occ_item first, second;
+      bpd_occ o;
+      bpd_abort_note note;
+      longint write_cycle;
+      int offset = 0;
+      bit status_free = 0, busy_free = 0;
+      bit [31:0] value;
+      status_last = -1;
+      busy_last = -1;
+      record_at = -1;
+
+      drain();
+      reset_pulse(4);
+      cycles(4);
+      configure(k.first_ctx, cfg_release(k.first_m));
+      configure(k.second_ctx, cfg_release(k.second_m));
+      first = release_occ(k.first_ctx);
+      second = release_occ(k.second_ctx);
+      stream.send(first);
+      stream.send(second);
+
+      // Access phase in the cycle delay after the last beat
+      apb.busy = 1;
+      cycles(delay - 2);
+      apb.setup(1, ctx_reg(k.abort_ctx, `BPD_CTX_CMD), 32'h2, 4'hF);
+      cycles(1);
+      apb_vif.drv_cb.penable <= 1'b1;
+      cycles(1);
+      o = (sb.occs[0].ctx == k.abort_ctx) ? sb.occs[0] : sb.occs[$];
+      slot = o.slot;
+
+      sb.check_owned_reads = 0;
+      while (offset < ABORT_SLOT_CYCLES + 8 || !status_free || !busy_free) begin
+        bit status_turn = (offset % 4) == 0;
+        apb.setup(0, status_turn ? ctx_reg(k.abort_ctx, `BPD_CTX_STATUS) : `BPD_REG_BUSY, 32'h0,
+                  4'h0);
+        cycles(1);
+        apb_vif.drv_cb.penable <= 1'b1;
+        cycles(1);
+        offset += 2;
+        value = apb_vif.drv_cb.prdata;
+        if (status_turn) begin
+          status_free = !value[12];
+          if (value[12]) status_last = offset;
+        end else begin
+          busy_free = !value[slot];
+          if (value[slot]) busy_last = offset;
+        end
+        if (offset >= 4000) break;
+      end
+      apb.idle();
+      apb.busy = 0;
+
+      // The ledger takes the last read at this edge, still unchecked
+      cycles(1);
+      sb.check_owned_reads = 1;
+      write_cycle = sb.last_write_cycle;
+      note = sb.aborts[$];
+      behind = note.behind;
+      expect_that(sb.occs.size() == 2 && o.ctx == k.abort_ctx,
+                  $sformatf("%s: two occasions and one of context %0d expected", k.name,
+                            k.abort_ctx));
+      expect_that(write_cycle - sb.occs[$].last_cycle == longint'(delay),
+                  $sformatf("%s: CMD write %0d cycles after the last beat, meant %0d", k.name,
+                            write_cycle - sb.occs[$].last_cycle, delay));
+      expect_that(o.aborted && note.cycle == write_cycle,
+                  $sformatf("%s +%0d: the abort found no occasion", k.name, delay));
+      expect_that(status_free && busy_free,
+                  $sformatf("%s +%0d: slot still owned %0d cycles after the abort", k.name, delay,
+                            offset));
+      drain();
+      if (o.closed) record_at = int'(o.close_cycle - write_cycle);
+    endtask
+
+    task test_abort_release();
+      release_case_t cases[$];
+      bit [3:0] met_all = 0;
+      int pick;
+      sink.manual = 1;
+      rec_vif.drv_cb.tready <= 1'b1;
+
+      // The defect case, then the other context first, and 9, 10 and 11
+      // jobs ahead so that the waiting job moves to core 1 and to half 1
+      cases.push_back('{"report", 0, '{4, 2, 2}, 2, '{0, 2, 2}, 2, 3400, 5200, 25, 4'b0101, 1});
+      cases.push_back('{"swapped", 2, '{0, 2, 2}, 0, '{4, 2, 2}, 0, 1200, 2600, 50, 4'b0101, 1});
+      cases.push_back('{"nine", 0, '{5, 2, 2}, 2, '{0, 2, 2}, 2, 4100, 6050, 50, 4'b0110, 0});
+      cases.push_back('{"ten", 0, '{6, 2, 2}, 2, '{0, 2, 2}, 2, 5050, 6350, 50, 4'b1010, 1});
+      cases.push_back('{"eleven", 0, '{7, 2, 2}, 2, '{0, 2, 2}, 2, 5350, 7300, 50, 4'b1001, 0});
+
+      // One configuration or a narrower sweep, to reproduce a point
+      if ($value$plusargs("release_case=%d", pick)) begin
+        release_case_t keep = cases[pick];
+        cases = '{keep};
+      end
+      if ($value$plusargs("release_lo=%d", cases[0].lo)) cases[0].hi = cases[0].lo;
+      void'($value$plusargs("release_hi=%d", cases[0].hi));
+      void'($value$plusargs("release_step=%d", cases[0].step));
+
+      foreach (cases[n]) begin
+        release_case_t k = cases[n];
+        int worst = -1, worst_delay = -1, over = 0, points = 0;
+        bit [3:0] met = 0;
+        bit met_both = 0;
+        for (int delay = k.lo; delay <= k.hi; delay += k.step) begin
+          int slot, status_last, busy_last, record_at, last;
+          longint behind[2];
+          string waits = "";
+          release_point(k, delay, slot, status_last, busy_last, record_at, behind);
+
+          // Halves take turns with every load, so the load count gives the half
+          foreach (behind[c])
+            if (behind[c] >= 0) begin
+              waits = {waits, $sformatf(" core %0d half %0d", c, behind[c] % 2)};
+              met[2*c+int'(behind[c]%2)] = 1;
+            end
+          if (behind[0] >= 0 && behind[1] >= 0) met_both = 1;
+
+          last = (status_last > busy_last) ? status_last : busy_last;
+          points++;
+          if (last > ABORT_SLOT_CYCLES) over++;
+          if (last > worst) begin
+            worst = last;
+            worst_delay = delay;
+          end
+          $display("abort_release: %s, write +%0d: ABORTED record +%0d, STATUS bit 12 set up to +%0d, BUSY bit %0d up to +%0d, waiting:%s",
+                   k.name, delay, record_at, status_last, slot, busy_last,
+                   (waits == "") ? " none" : waits);
+        end
+        met_all |= met;
+        $display("abort_release: %s, worst %0d cycles from the CMD write to the free slot at write +%0d, %0d of %0d points above %0d",
+                 k.name, worst, worst_delay, over, points, ABORT_SLOT_CYCLES);
+        expect_that(over == 0,
+                    $sformatf("%s: slot owned up to %0d cycles after the CMD write (write +%0d after the last beat), %0d of %0d points above %0d",
+                              k.name, worst, worst_delay, over, points, ABORT_SLOT_CYCLES));
+        if (cases.size() > 1) begin
+          expect_that((met & k.aim) == k.aim,
+                      $sformatf("%s: jobs waited in halves %b (bit 2 core + half), aimed at %b",
+                                k.name, met, k.aim));
+          expect_that(met_both || !k.aim_both,
+                      $sformatf("%s: no abort met jobs waiting on both cores", k.name));
+        end
+      end
+      if (cases.size() > 1)
+        expect_that(met_all == 4'b1111, $sformatf("halves met %b, not all four", met_all));
       sink.manual = 0;
     endtask
 
