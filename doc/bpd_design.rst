@@ -961,16 +961,15 @@ Synthesis
 
 ``make synth-bpd`` synthesizes the whole ``bpd_top`` for IHP SG13G2 at the
 slow corner (1.08 V, 125 °C) and 61.44 MHz with the SRAM macros of the CCE
-buffers. The flat run gives 852,287 cells, 131,510 registers and 14.25 mm²,
-with a worst setup slack of +0.59 ns (``psel`` through the context read
-multiplexer into ``prdata``) and +0.04 ns by the layout estimate (a net of 33
-loads in the tree-walk control of core 1). Three paths were pipelined on the
-way there. The record events of bpd_post are registered, so ``m_axis_tready``
-no longer reaches the counter adders of bpd_regs in the same cycle (−2.92 ns
-before). bpd_post takes a result into a retire register before the duplicate
-compare (−1.94 ns with the units kept apart). bpd_regs registers the APB
-address in the setup phase, and bpd_rrc works out the buffer quads of a group
-one stage ahead of its read-modify-write.
+buffers. The flat run gives 851,257 cells, 131,518 registers and 14.24 mm²,
+with a worst setup slack of +0.66 ns (``pwrite`` through the read decode of
+bpd_regs into ``prdata``) and +0.80 ns by the layout estimate (the registered
+APB address into ``prdata``). Three paths were pipelined on the way there. The record events of bpd_post are registered, so
+``m_axis_tready`` no longer reaches the counter adders of bpd_regs in the same
+cycle (−2.92 ns before). bpd_post takes a result into a retire register
+before the duplicate compare (−1.94 ns with the units kept apart). bpd_regs
+registers the APB address in the setup phase, and bpd_rrc works out the
+buffer quads of a group one stage ahead of its read-modify-write.
 
 The area by unit comes from a run with the eight units kept as modules of
 their own, made before the constant register bits below were taken out of the
