@@ -145,36 +145,36 @@ issues no job of an occasion before its exp_done.
 bpd_seq
 ~~~~~~~
 
-=================  ===  =====  ===============================================
-Signal             Dir  Width  Meaning
-=================  ===  =====  ===============================================
-fe_start           out  1      front end starts a job
-fe_core            out  1      core that gets it (held until ld_done)
-fe_jd              out  JD_W   its descriptor (held until ld_done)
-fz_done            in   1      bpd_frozen has written the frozen descriptor
-rr_done            in   1      bpd_rrc has written the channel buffer
-ld_done            out  2      per core, the spare half is loaded (with fe_jd)
-core_ld_ready      in   2      per core, the spare half may be loaded
-core_idle          in   2      per core, nothing decoding or loaded
-cancel_valid       out  1      cancel jobs in the cores
-cancel_occ         out  4      of these slots
-core_drop          in   2      per core, a cancelled job left without a result
-core_drop_slot     in   2 × 2  its slot, core c in entry c
-post_occ_push      out  1      an occasion was accepted (acceptance order)
-post_occ_slot      out  2      its slot
-post_info_valid    out  1      an occasion's outcome is known
-post_info_slot     out  2      its slot
-post_info_jobs     out  7      its job count
-post_info_skipped  out  9      skipped
-post_info_merged   out  9      merged
-post_info_reason   out  3      malformed reason, 0 when well formed
-live_skipped_flat  out  4 × 9  per slot, skipped so far (for ABORTED records)
-live_merged_flat   out  4 × 9  per slot, merged so far
-job_done           in   1      bpd_post took a result (retired or dropped)
-job_done_slot      in   2      its slot
-rec_sent           in   1      an occasion record's last beat left
-rec_sent_slot      in   2      its slot
-=================  ===  =====  ===============================================
+===================  ===  =====  ===============================================
+Signal               Dir  Width  Meaning
+===================  ===  =====  ===============================================
+fe_start             out  1      front end starts a job
+fe_core              out  1      core that gets it (held until ld_done)
+fe_jd                out  JD_W   its descriptor (held until ld_done)
+fz_done              in   1      bpd_frozen has written the frozen descriptor
+rr_done              in   1      bpd_rrc has written the channel buffer
+ld_done              out  2      per core, the spare half is loaded (with fe_jd)
+core_ld_ready        in   2      per core, the spare half may be loaded
+core_idle            in   2      per core, nothing decoding or loaded
+cancel_valid         out  1      cancel jobs in the cores
+cancel_occ           out  4      of these slots
+core_drop            in   2      per core, a cancelled job left without a result
+core_drop_slot_flat  in   2 × 2  its slot, core c in entry c
+post_occ_push        out  1      an occasion was accepted (acceptance order)
+post_occ_slot        out  2      its slot
+post_info_valid      out  1      an occasion's outcome is known
+post_info_slot       out  2      its slot
+post_info_jobs       out  7      its job count
+post_info_skipped    out  9      skipped
+post_info_merged     out  9      merged
+post_info_reason     out  3      malformed reason, 0 when well formed
+live_skipped_flat    out  4 × 9  per slot, skipped so far (for ABORTED records)
+live_merged_flat     out  4 × 9  per slot, merged so far
+job_done             in   1      bpd_post took a result (retired or dropped)
+job_done_slot        in   2      its slot
+rec_sent             in   1      an occasion record's last beat left
+rec_sent_slot        in   2      its slot
+===================  ===  =====  ===============================================
 
 bpd_seq issues the jobs of occasions in acceptance order and the jobs of one
 occasion in job order, one front-end job at a time. The core is an idle core
