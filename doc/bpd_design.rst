@@ -145,34 +145,36 @@ issues no job of an occasion before its exp_done.
 bpd_seq
 ~~~~~~~
 
-=================  ===  =====  ===============================================
-Signal             Dir  Width  Meaning
-=================  ===  =====  ===============================================
-fe_start           out  1      front end starts a job
-fe_core            out  1      core that gets it (held until ld_done)
-fe_jd              out  JD_W   its descriptor (held until ld_done)
-fz_done            in   1      bpd_frozen has written the frozen descriptor
-rr_done            in   1      bpd_rrc has written the channel buffer
-ld_done            out  2      per core, the spare half is loaded (with fe_jd)
-core_ld_ready      in   2      per core, the spare half may be loaded
-core_idle          in   2      per core, nothing decoding or loaded
-cancel_valid       out  1      cancel jobs in the cores
-cancel_occ         out  4      of these slots
-post_occ_push      out  1      an occasion was accepted (acceptance order)
-post_occ_slot      out  2      its slot
-post_info_valid    out  1      an occasion's outcome is known
-post_info_slot     out  2      its slot
-post_info_jobs     out  7      its job count
-post_info_skipped  out  9      skipped
-post_info_merged   out  9      merged
-post_info_reason   out  3      malformed reason, 0 when well formed
-live_skipped_flat  out  4 × 9  per slot, skipped so far (for ABORTED records)
-live_merged_flat   out  4 × 9  per slot, merged so far
-job_done           in   1      bpd_post took a result (retired or dropped)
-job_done_slot      in   2      its slot
-rec_sent           in   1      an occasion record's last beat left
-rec_sent_slot      in   2      its slot
-=================  ===  =====  ===============================================
+===================  ===  =====  ===============================================
+Signal               Dir  Width  Meaning
+===================  ===  =====  ===============================================
+fe_start             out  1      front end starts a job
+fe_core              out  1      core that gets it (held until ld_done)
+fe_jd                out  JD_W   its descriptor (held until ld_done)
+fz_done              in   1      bpd_frozen has written the frozen descriptor
+rr_done              in   1      bpd_rrc has written the channel buffer
+ld_done              out  2      per core, the spare half is loaded (with fe_jd)
+core_ld_ready        in   2      per core, the spare half may be loaded
+core_idle            in   2      per core, nothing decoding or loaded
+cancel_valid         out  1      cancel jobs in the cores
+cancel_occ           out  4      of these slots
+core_drop            in   2      per core, a cancelled job left without a result
+core_drop_slot_flat  in   2 × 2  its slot, core c in entry c
+post_occ_push        out  1      an occasion was accepted (acceptance order)
+post_occ_slot        out  2      its slot
+post_info_valid      out  1      an occasion's outcome is known
+post_info_slot       out  2      its slot
+post_info_jobs       out  7      its job count
+post_info_skipped    out  9      skipped
+post_info_merged     out  9      merged
+post_info_reason     out  3      malformed reason, 0 when well formed
+live_skipped_flat    out  4 × 9  per slot, skipped so far (for ABORTED records)
+live_merged_flat     out  4 × 9  per slot, merged so far
+job_done             in   1      bpd_post took a result (retired or dropped)
+job_done_slot        in   2      its slot
+rec_sent             in   1      an occasion record's last beat left
+rec_sent_slot        in   2      its slot
+===================  ===  =====  ===============================================
 
 bpd_seq issues the jobs of occasions in acceptance order and the jobs of one
 occasion in job order, one front-end job at a time. The core is an idle core
@@ -210,6 +212,8 @@ ld_ready      out  1      the spare half is free
 idle          out  1      no job decoding or loaded
 cancel_valid  in   1      end every loaded or running job of these slots
 cancel_occ    in   4      slots
+drop_valid    out  1      a cancelled job left without a result
+drop_slot     out  2      its slot
 res_valid     out  1      result valid
 res_ready     in   1      result taken
 res_jd        out  JD_W   descriptor of the job
@@ -217,12 +221,14 @@ res_data      out  RES_W  result (``BPD_RES_*``)
 ============  ===  =====  ==============================================
 
 A core decodes its halves in load order and starts a loaded half as soon as
-the decode before it ends. A cancelled job ends with a result that has the
-CANCELLED bit set and every other field zero. A running job ends so within 32
-cycles of cancel_valid, and a loaded job behind a running one that goes on
-within 32 cycles of that job's result. A result without a detection has every
-field zero. The core holds a result
-until res_ready, and its next decode may run meanwhile but cannot end.
+the decode before it ends, so its results come in load order. A result without
+a detection has every field zero. The core holds a result until res_ready,
+and its next decode may run meanwhile but cannot end. A cancelled running job
+ends with a result that has the CANCELLED bit set and every other field zero.
+A cancelled job that has not started, or one that stops while the consumer
+holds the result register, leaves without a result and pulses drop_valid
+instead. A cancelled job is answered or dropped within 33 cycles of
+cancel_valid, whatever the consumer and the other half do.
 
 bpd_post
 ~~~~~~~~
@@ -230,7 +236,9 @@ bpd_post
 bpd_post takes res_* of both cores, keeps a small result buffer per core so
 that a core whose job finishes ahead of the older job on the other core can
 go on, retires in job order, and sends the records through a 16-beat record
-queue. It keeps the occasion list in acceptance order from post_occ_push and
+queue. A result of an aborted occasion is dropped wherever it waits in the
+buffers, and one held at a full buffer is taken in to be dropped. bpd_post
+keeps the occasion list in acceptance order from post_occ_push and
 post_info_*, emits ABORTED records on abort_valid for every listed occasion of
 the context that has no record yet, and reports job_done, rec_sent and the
 ev_* events.
@@ -377,10 +385,20 @@ Cancel
 
 ``cancel_valid`` with the job's occasion slot in ``cancel_occ`` cancels a
 loaded or running job. A running walk stops issuing at once and ends when its
-pipeline is empty and the leaf in flight has its answer, a few cycles later. A
-cancelled loaded half is never started. Results stay in load order, so a
-cancelled job is answered once the jobs loaded before it have their results.
-A cancelled result has only the CANCELLED bit set.
+pipeline is empty and the leaf in flight has its answer, a few cycles later,
+with a result that has only the CANCELLED bit set. A cancelled loaded half is
+never started. We drop it in the cycle after the cancel, without a result,
+even while the other half decodes, and pulse ``drop_valid`` with its slot, so
+that bpd_seq can count it. A cancelled run whose walk has stopped while the
+consumer holds the result register is dropped in the same way. Results
+therefore stay in load order, and no cancelled job waits for another decode
+or for the consumer. One drop leaves a core per cycle, a loaded half before a
+run and the newer of two loaded halves first.
+
+For example, when a context is aborted while the core decodes a job of
+another context and holds the aborted context's first job in its other half,
+that job is dropped in the cycle after ``cancel_valid`` and the decode goes
+on, so the aborted occasion's slot does not wait for it.
 
 
 Input and front end
@@ -830,8 +848,10 @@ hit we stop issuing, send ``exp_cancel`` for a buffer whose expansion has not
 ended, and send ``cancel_valid`` with the slots in ``cancel_occ`` one cycle
 later. A job in the front end of an aborted slot runs to ``fz_done`` and
 ``rr_done`` (so its buffer read ends cleanly), is not loaded, and is counted
-done by bpd_seq itself. Jobs already in a core come back CANCELLED through
-bpd_post, which reports them with ``job_done``.
+done by bpd_seq itself. A job already in a core comes back through bpd_post,
+which reports it with ``job_done``, or the core drops it and reports it with
+``core_drop``. Every job issued thus ends exactly once, as a result, a
+front-end drop or a core drop, and the slot counts down to zero.
 
 Retire and records
 ------------------
@@ -841,8 +861,15 @@ job ends ahead of the older job on the other core can hand over its result
 and go on. An entry keeps the result, descriptor bits 33:0 and the RNTI value
 that the result's RNTI index selects. We mask the payload to A bits as the
 result is written, so no shifter sits in front of the duplicate compare.
-Results that are CANCELLED or belong to an aborted occasion are dropped from
-the buffer heads at any time, one per cycle, each with ``job_done``.
+Results that are CANCELLED or belong to an aborted occasion are dropped at any
+time, one per cycle in which no result is taken, each with ``job_done``: a
+buffer head first, then an entry behind a head that waits, then one taken in
+at a full buffer. A core's result at the input of a full buffer is held, but
+when it is one to drop we raise ``res_ready`` for it one cycle later and keep
+its slot in a one-entry drop register per core. The decision is registered,
+so ``res_ready`` still comes from flops. This keeps the result of an aborted
+occasion from waiting behind a result whose predecessor still decodes on the
+other core, which would keep its slot owned for up to a whole decode.
 
 The occasion list is a set of listed slots with its own age matrix. A slot is
 listed from ``post_occ_push`` until its occasion record is loaded. The oldest
@@ -934,16 +961,15 @@ Synthesis
 
 ``make synth-bpd`` synthesizes the whole ``bpd_top`` for IHP SG13G2 at the
 slow corner (1.08 V, 125 °C) and 61.44 MHz with the SRAM macros of the CCE
-buffers. The flat run gives 852,287 cells, 131,510 registers and 14.25 mm²,
-with a worst setup slack of +0.59 ns (``psel`` through the context read
-multiplexer into ``prdata``) and +0.04 ns by the layout estimate (a net of 33
-loads in the tree-walk control of core 1). Three paths were pipelined on the
-way there. The record events of bpd_post are registered, so ``m_axis_tready``
-no longer reaches the counter adders of bpd_regs in the same cycle (−2.92 ns
-before). bpd_post takes a result into a retire register before the duplicate
-compare (−1.94 ns with the units kept apart). bpd_regs registers the APB
-address in the setup phase, and bpd_rrc works out the buffer quads of a group
-one stage ahead of its read-modify-write.
+buffers. The flat run gives 851,257 cells, 131,518 registers and 14.24 mm²,
+with a worst setup slack of +0.66 ns (``pwrite`` through the read decode of
+bpd_regs into ``prdata``) and +0.80 ns by the layout estimate (the registered
+APB address into ``prdata``). Three paths were pipelined on the way there. The record events of bpd_post are registered, so
+``m_axis_tready`` no longer reaches the counter adders of bpd_regs in the same
+cycle (−2.92 ns before). bpd_post takes a result into a retire register
+before the duplicate compare (−1.94 ns with the units kept apart). bpd_regs
+registers the APB address in the setup phase, and bpd_rrc works out the
+buffer quads of a group one stage ahead of its read-modify-write.
 
 The area by unit comes from a run with the eight units kept as modules of
 their own, made before the constant register bits below were taken out of the
