@@ -49,8 +49,10 @@ bpd_core          the decoder core against the model: random N, K, E, L, RNTI
                   masks and noise, all-zero and full-scale LLRs, an RNTI not in
                   the mask, a wrong path that passes only under another RNTI,
                   saturated metrics, both halves back to back, cancels in
-                  mid-decode and of a loaded half, random result backpressure.
-                  It fails above 1,600 cycles per decode at A = 140 and L = 8
+                  mid-decode and of a loaded half, a loaded half cancelled
+                  behind a decode that goes on (either half), cancels while a
+                  result is held, random result backpressure. It fails above
+                  1,600 cycles per decode at A = 140 and L = 8
 bpd_ingest        framing, every malformed reason alone and combined, N_CCE 1,
                   16 and 135, aborts, withheld slots, reset, buffer read-back
 bpd_rrc           the channel words of every mode and AL against a reference of
@@ -61,9 +63,13 @@ bpd_regs          every register, pstrb, pslverr, each commit refusal and their
                   priority, generation wrap, slots, counters, interrupt races,
                   reset, against a cycle model of the registers
 bpd_seq           ordering, core choice, buffer and slot release in every case,
-                  aborts at every stage, with behavioural neighbours
+                  aborts at every stage, cancelled jobs dropped by a core, a
+                  slot released within six cycles of its last event, with
+                  behavioural neighbours
 bpd_post          records bit for bit, duplicates, more than 16 detections,
-                  jobless and malformed occasions, aborts, long backpressure
+                  jobless and malformed occasions, aborts, an aborted result
+                  waiting behind another occasion's head (in the buffer and
+                  at a full buffer), long backpressure
 ================  ==============================================================
 
 The unit testbenches compute their expected values from the soft-bit input
@@ -413,12 +419,16 @@ bpd_buffers_cover       bpd_ingest, bpd_seq    cover, 20   release after jobs, w
                                                            malformed, aborted streaming and
                                                            aborted with a job out
 bpd_core_prove          bpd_core control       prove, 8    results leave in load order, each
-                                                           job answered once; a cancelled half
-                                                           answered CANCELLED exactly once; a
-                                                           cancelled decode idle within 32
-                                                           cycles of the CMD write
-bpd_core_cover          bpd_core control       cover, 20   a decoded result, a dropped
-                                                           cancelled half, a stopped decode
+                                                           job answered or dropped once, a
+                                                           drop only of a cancelled job of its
+                                                           slot; a cancelled job answered or
+                                                           dropped within 33 cycles of its
+                                                           cancel; a cancelled decode idle
+                                                           within 32 cycles of the CMD write
+bpd_core_cover          bpd_core control       cover, 20   a decoded result, a cancelled
+                                                           result, a stopped decode, a drop
+                                                           ahead of a running decode, a run
+                                                           dropped while the result is held
 ======================  =====================  ==========  =====================================
 
 The proofs run at small sizes, set by overrides of the include file's widths
@@ -439,6 +449,9 @@ The neighbours of each unit are free within the rules of the design
 description: one ``exp_done`` per expansion, one ``fz_done`` and
 ``rr_done`` per ``fe_start``, cores that answer in issue order and hold a
 result until it is taken, a slot pushed again only after its ``rec_sent``.
+The bpd_post proof takes every issued job as answered by a result, so it does
+not cover a core that drops a cancelled job instead, which the unit test of
+bpd_post and the top-level abort tests do.
 The simulation copies check these as assumptions at the unit ports in every
 test.
 
