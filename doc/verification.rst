@@ -29,7 +29,7 @@ outstanding. A covergroup crosses the injected error (none, short, long,
 tuser change, abort) with the job length, and each test prints the cross.
 A cycle watchdog ends a test that hangs.
 
-Three top-level tests in ``dv/tb/bpb_gap_pkg.sv`` check what the control-path
+Four top-level tests in ``dv/tb/bpb_gap_pkg.sv`` check what the control-path
 tests left out. ``known_unfrozen`` makes a known payload bit at a scrambled
 position disagree with the payload sent, while SFN bit 1 (and on most rounds
 bit 2) stays unknown, so the bit is checked on the decoded payload and not
@@ -49,6 +49,20 @@ checks that the outcome changes once, from ABORTED to the normal record, and
 that a normal record leaves at most one cycle after the write (it may have
 entered the queue in the access cycle). The earliest write it can place is 3
 cycles after ``dec_busy`` is seen low.
+
+``abort_load`` aims ABORT writes at pass loads, because a dropped load keeps
+the aborted job's slot after its record has left. Every write is made in a run
+of its own from reset, at a fixed offset from the aborted job's first beat, and
+the offsets are swept one cycle at a time over a pass period and around the
+first and last passes, for several pass lengths and under 30 % record
+backpressure. After the write, BUSY is read back to back, and one idle cycle
+is put in where needed so that a read is set up exactly 77 cycles after the
+later of the job's record and ``tlast`` handshakes. The slot is owned in its
+release cycle and free from the next, so that read must show it free, and no
+read set up later may show it owned. The release figure is the cycle range
+the reads leave open. The slot is released 73 to 74 cycles after the record,
+and the sequencer's bound checker reports 73 cycles as the longest release
+wait of the run.
 
 ``retarget_loss`` sends the same seeded jobs three times with a reset between:
 with no command for context 0, with a retarget of context 0 (a commit of a new
@@ -73,6 +87,8 @@ Abort, pass being loaded                               76        3 cycles       
 Abort, pass being decoded (``dec_busy`` low after)     76 (12)   3 cycles (6)     ``make test`` (abort_ports)
 Abort, pass just ended and being checked               76        2 to 3 cycles    ``make test`` (abort_ports)
 Abort, records in the record queue                     76        4 cycles         ``make test`` (abort_ports)
+Slot release after record and ``tlast``, ABORT on a    76        73 to 74 cycles  ``make test`` (abort_load)
+pass load
 Retargeting loss, 300 jobs, against no command         2 %       −2.56 %          ``make test`` (retarget_loss)
 Retargeting loss, 300 jobs, against flushes            2 %       0.000 %          ``make test`` (retarget_loss)
 Retargeting loss, 10,000 jobs, against no command      2 %       −5.81 %          ``make retarget-full``

@@ -1309,8 +1309,8 @@ package bpb_model_pkg;
 
   // Whole block: registers, contexts, period stores, job flow
   class bpb_model;
-    // A slot is freed at most this many cycles after its record and tlast
-    localparam int RELEASE_LAG = 72;
+    // A slot is released at most this many cycles after its record and tlast
+    localparam int RELEASE_LAG = 76;
     // Cycles from the write of an abort that ends no job to ABORT_DONE
     localparam int NO_JOB_LAG = 2;
 
@@ -1432,10 +1432,12 @@ package bpb_model_pkg;
       return ((irq_open() & irq_enable) == 0);
     endfunction
 
-    // Slot of a job at a cycle: 2 owned, 1 possibly owned, 0 free
+    // Slot of a job at a cycle: 2 owned, 1 possibly owned, 0 free. The slot
+    // is owned in its release cycle and free from the next, so it may still
+    // be owned RELEASE_LAG cycles after its record and tlast.
     function int slot_state(bpb_model_job job, longint cycle);
       if (job.release_from < 0 || job.release_from >= cycle) return 2;
-      if (cycle <= job.release_from + longint'(RELEASE_LAG) + 2) return 1;
+      if (cycle <= job.release_from + longint'(RELEASE_LAG)) return 1;
       return 0;
     endfunction
 

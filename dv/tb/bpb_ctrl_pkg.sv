@@ -350,7 +350,7 @@ package bpb_ctrl_pkg;
         send(period[0]);
         send(period[1]);
         if (round == 0) begin
-          // Idle context, past the 72 cycles a slot may stay owned, so
+          // Idle context, past the 76 cycles a slot may stay owned, so
           // every commit empties the store at once
           send(period[2]);
           drain_and_check();

@@ -42,12 +42,12 @@ package bpb_gap_pkg;
     int deadline_runs;
     longint worst_record;
     longint worst_record_at;
-    longint worst_free;
-    longint worst_free_low;
-    longint worst_free_at;
-    longint worst_wait;
-    longint worst_wait_low;
-    longint worst_wait_at;
+    longint worst_held;
+    longint worst_held_low;
+    longint worst_held_at;
+    longint worst_release;
+    longint worst_release_low;
+    longint worst_release_at;
     longint worst_step;
 
     function new(string shape_name, bpb_cfg_t shape_cfg);
@@ -55,8 +55,8 @@ package bpb_gap_pkg;
       cfg = shape_cfg;
       other_gap = -1;
       worst_record = -1;
-      worst_free = -1;
-      worst_wait = -1000000;
+      worst_held = -1;
+      worst_release = -1000000;
       worst_step = -1;
     endfunction
 
@@ -90,6 +90,31 @@ package bpb_gap_pkg;
       count = 0;
       foreach (decoding[i]) if (decoding[i] == job.ctx) count++;
       return count;
+    endfunction
+  endclass
+
+  // BUSY reads after an abort against the aborted job's record and tlast.
+  // The slot is released in the cycle of the last read set up while it was
+  // owned, or in one of the cycles up to the first read after it showing it free.
+  class bpb_release_view;
+    longint ref_cycle;
+    longint last_owned;
+    longint first_free;
+    bit aimed;
+    bit aimed_owned;
+
+    function new();
+      ref_cycle  = -1;
+      last_owned = -1;
+      first_free = -1;
+    endfunction
+
+    function longint low();
+      return last_owned - ref_cycle;
+    endfunction
+
+    function longint high();
+      return first_free - 1 - ref_cycle;
     endfunction
   endclass
 
@@ -896,19 +921,9 @@ package bpb_gap_pkg;
       return $countones(value[11:8]) > others;
     endfunction
 
-    // ABORT write `edges` edges from now, then BUSY polled back to back.
-    // Once the aborted records and tlasts are out, one idle cycle may be put
-    // in so that a read lands on the last cycle of the release bound, because
-    // reads two cycles apart could otherwise straddle it.
-    task abort_and_poll(bpb_load_shape s, int index, longint edges, output longint free_at,
-                        output longint owned_at, output longint ref_at);
-      longint rel, target, write_at, lag;
-      int ctx;
-      ctx = s.job.ctx;
-      lag = bpb_model::RELEASE_LAG;
-      if (apb.busy || edges < 2) $fatal(1, "ABORT write %0d edges ahead cannot be placed", edges);
-      apb.busy = 1;
-      repeat (edges - 2) @(apb_vif.drv_cb);
+    // APB write of CMD with ABORT set, driven from an edge so that its access
+    // phase is sampled two edges later
+    task abort_write(int ctx);
       apb_vif.drv_cb.psel <= 1'b1;
       apb_vif.drv_cb.penable <= 1'b0;
       apb_vif.drv_cb.pwrite <= 1'b1;
@@ -919,21 +934,45 @@ package bpb_gap_pkg;
       @(apb_vif.drv_cb);
       apb_vif.drv_cb.penable <= 1'b1;
       @(apb_vif.drv_cb);
+    endtask
 
+    // ABORT of the shape's context `edges` edges from now, then BUSY polled
+    // back to back. Once the aborted records and tlasts are out, one idle cycle
+    // may be put in so that a read is set up exactly `aim` cycles after them,
+    // because reads two cycles apart could otherwise straddle the bound.
+    task abort_and_poll(bpb_load_shape s, int index, longint edges, longint aim,
+                        bpb_release_view v);
+      longint rel, write_at, setups[$];
+      bit [31:0] values[$];
+      int ctx;
+      ctx = s.job.ctx;
+      if (apb.busy || edges < 2) $fatal(1, "ABORT write %0d edges ahead cannot be placed", edges);
+      apb.busy = 1;
+      repeat (edges - 2) @(apb_vif.drv_cb);
+      abort_write(ctx);
+      sb.busy_setup.delete();
+      sb.busy_value.delete();
+      sb.log_busy = 1;
+
+      // Edges counted from the access cycle of the first write
       rel = 0;
-      target = -1;
       write_at = -1;
-      free_at = -1;
-      owned_at = -1;
-      ref_at = -1;
       while (rel < 4000) begin
         bit [31:0] value;
-        longint shown;
-        if (target > rel + 1 && (target - rel) % 2 == 1) begin
-          apb.idle();
-          @(apb_vif.drv_cb);
-          rel++;
+        longint setup, latest;
+        bit owned;
+
+        if (v.ref_cycle >= 0 && write_at >= 0) begin
+          longint target;
+          target = v.ref_cycle + aim - write_at;
+          if (target > rel + 1 && (target - rel - 1) % 2 == 1) begin
+            apb.idle();
+            @(apb_vif.drv_cb);
+            rel++;
+            continue;
+          end
         end
+
         apb_vif.drv_cb.psel <= 1'b1;
         apb_vif.drv_cb.penable <= 1'b0;
         apb_vif.drv_cb.pwrite <= 1'b0;
@@ -947,39 +986,64 @@ package bpb_gap_pkg;
         value = apb_vif.drv_cb.prdata;
         if (write_at < 0 && sb.model.abort_log.size() > index)
           write_at = sb.model.abort_log[index].write_cycle;
-        if (write_at < 0) continue;
+        if (write_at < 0) begin
+          sb.fail($sformatf("%s: ABORT write not seen two cycles after its access", s.name));
+          break;
+        end
+        setup = write_at + rel - 1;
+        setups.push_back(setup);
+        values.push_back(value);
         if (sb.model.abort_log[index].size == 0) break;
 
-        // Registers of the setup cycle
-        shown = rel - 2;
-        if (shows_owned(value, ctx, write_at + shown)) begin
-          owned_at = shown;
-          free_at  = -1;
-        end else if (free_at < 0) begin
-          free_at = shown;
+        owned = shows_owned(value, ctx, setup);
+        if (owned) begin
+          v.last_owned = setup;
+          v.first_free = -1;
+        end else if (v.first_free < 0) begin
+          v.first_free = setup;
         end
-        if (ref_at < 0) begin
-          longint latest;
+        if (v.ref_cycle >= 0 && setup == v.ref_cycle + aim) begin
+          v.aimed = 1;
+          v.aimed_owned = owned;
+        end
+        if (v.ref_cycle < 0) begin
           latest = release_reference(s, index);
-          if (latest >= 0) begin
-            ref_at = latest - write_at;
-            target = ref_at + lag + 2;
-          end
+          if (latest >= 0) v.ref_cycle = latest;
         end
-        if (free_at >= 0 && ref_at >= 0 && (free_at <= ref_at + lag || owned_at >= ref_at + lag))
-          break;
+        if (v.ref_cycle >= 0 && !owned && setup >= v.ref_cycle + aim) break;
       end
       apb.idle();
+
+      // The reads as the monitor saw them, one edge later
+      @(apb_vif.drv_cb);
+      sb.log_busy = 0;
       apb.busy = 0;
+      if (sb.busy_setup.size() != setups.size()) begin
+        sb.fail($sformatf("%s: %0d BUSY reads placed, %0d seen", s.name, setups.size(),
+                          sb.busy_setup.size()));
+        return;
+      end
+      foreach (setups[i])
+      if (sb.busy_setup[i] != setups[i] || sb.busy_value[i] != values[i]) begin
+        sb.fail($sformatf(
+                "%s: BUSY read counted as set up in cycle %0d was set up in cycle %0d",
+                s.name,
+                setups[i],
+                sb.busy_setup[i]
+                ));
+        return;
+      end
     endtask
 
     // One run from reset, with the write `at` cycles after the first beat,
     // or a schedule run without a write when `at` is negative
     task load_run(bpb_load_shape s, longint at);
       bpb_job_item first, second;
-      longint start, free_at, owned_at, ref_at;
+      bpb_release_view v;
+      longint start;
       int ctx, index;
       ctx = s.job.ctx;
+      v = new();
       reset_dut();
       sink.stall_pct = s.stall_pct;
       apb.write(ctx_reg(ctx, `BPB_CTX_NU), {24'b0, s.cfg.nu});
@@ -1006,7 +1070,7 @@ package bpb_gap_pkg;
             send_all(second);
           end
         end
-        if (at >= 0) abort_and_poll(s, index, start, free_at, owned_at, ref_at);
+        if (at >= 0) abort_and_poll(s, index, start, bpb_model::RELEASE_LAG + 1, v);
       join
       drain_and_check();
 
@@ -1015,7 +1079,7 @@ package bpb_gap_pkg;
         sb.fail($sformatf("%s: jobs not sent back to back as planned", s.name));
       if (s.other != null) expect_status(s.other, END_DECODED, $sformatf("%s, other job", s.name));
       if (at < 0) take_schedule(s);
-      else judge(s, at, index, free_at, owned_at, ref_at);
+      else judge(s, at, index, v);
     endtask
 
     function void take_schedule(bpb_load_shape s);
@@ -1050,14 +1114,88 @@ package bpb_gap_pkg;
                  s.decoding[i], s.loads[i], s.rises[i], s.falls[i], s.record_at);
     endfunction
 
-    function void judge(bpb_load_shape s, longint at, int index, longint free_at,
-                        longint owned_at, longint ref_at);
+    // Last ABORTED record of a command against the port deadline, and the
+    // aborted context's decoder step when one of its passes was decoding
+    function void check_deadline(bpb_load_shape s, string where, bpb_abort_cmd cmd, bit decoding);
+      longint record_at, step_end;
+      if (cmd.aborted == 0 || s.stall_pct != 0) return;
+      record_at = cmd.last_aborted_cycle - cmd.write_cycle;
+      if (record_at > longint'(ABORT_PORT_DEADLINE))
+        sb.fail($sformatf(
+                "%s: last ABORTED record of context %0d %0d cycles after the write, above %0d",
+                where,
+                cmd.ctx,
+                record_at,
+                ABORT_PORT_DEADLINE
+                ));
+      step_end = cmd.write_cycle;
+      if (decoding) begin
+        step_end = -1;
+        foreach (probe_falls[i])
+        if (step_end < 0 && probe_falls[i] > cmd.write_cycle) step_end = probe_falls[i];
+        if (step_end < 0) step_end = cmd.write_cycle + 1000000;
+        if (step_end - cmd.write_cycle > s.worst_step) s.worst_step = step_end - cmd.write_cycle;
+        if (step_end - cmd.write_cycle > longint'(ABORT_STEP_DEADLINE))
+          sb.fail($sformatf(
+                  "%s: dec_busy still high %0d cycles after the write, above %0d",
+                  where,
+                  step_end - cmd.write_cycle,
+                  ABORT_STEP_DEADLINE
+                  ));
+      end
+      if (cmd.last_aborted_cycle - step_end > longint'(ABORT_DEADLINE))
+        sb.fail($sformatf(
+                "%s: last ABORTED record %0d cycles after the decoder step, above %0d",
+                where,
+                cmd.last_aborted_cycle - step_end,
+                ABORT_DEADLINE
+                ));
+    endfunction
+
+    // Release bound at the ports. The slot is owned in its release cycle and
+    // free from the next, so a read set up RELEASE_LAG cycles after the record
+    // and tlast may show it owned and a read set up one cycle later must not.
+    function void judge_release(bpb_load_shape s, string where, longint at, longint write_at,
+                                bpb_release_view v);
+      longint lag;
+      lag = bpb_model::RELEASE_LAG;
+      if (v.ref_cycle < 0 || v.first_free < 0) begin
+        sb.fail($sformatf("%s: slot not seen free (record and tlast at cycle %0d)", where,
+                          v.ref_cycle));
+        return;
+      end
+      if (v.first_free - 1 - write_at > s.worst_held) begin
+        s.worst_held = v.first_free - 1 - write_at;
+        s.worst_held_low = v.last_owned - write_at;
+        s.worst_held_at = at;
+      end
+      if (v.high() > s.worst_release) begin
+        s.worst_release = v.high();
+        s.worst_release_low = v.low();
+        s.worst_release_at = at;
+      end
+      if (v.last_owned > v.ref_cycle + lag)
+        sb.fail($sformatf(
+                "%s: slot of context %0d owned at a read set up %0d cycles after its record and tlast (limit %0d)",
+                where,
+                s.job.ctx,
+                v.low(),
+                lag
+                ));
+      else if (v.first_free > v.ref_cycle + lag + 1)
+        sb.fail($sformatf(
+                "%s: no read set up %0d cycles after the record and tlast, release bound not decided",
+                where,
+                lag + 1
+                ));
+    endfunction
+
+    function void judge(bpb_load_shape s, longint at, int index, bpb_release_view v);
       bpb_abort_cmd cmd;
-      longint write_at, record_at, step_end, lag;
+      longint write_at;
       int ctx, decoding, last;
       string where;
       ctx = s.job.ctx;
-      lag = bpb_model::RELEASE_LAG;
       where = $sformatf("%s, write %0d cycles after the first beat", s.name, at);
       if (index >= sb.model.abort_log.size()) begin
         sb.fail($sformatf("%s: the write was not seen", where));
@@ -1083,75 +1221,19 @@ package bpb_gap_pkg;
 
       // ABORTED unless the last pass may have completed
       last = s.pass_interval(s.passes() - 1);
-      if (last >= 0 && at < s.falls[last])
-        expect_status(s.job, END_ABORTED, where);
+      if (last >= 0 && at < s.falls[last]) expect_status(s.job, END_ABORTED, where);
 
       if (cmd.aborted > 0) begin
         s.aborted++;
-        record_at = cmd.last_aborted_cycle - write_at;
-        if (record_at > s.worst_record) begin
-          s.worst_record = record_at;
+        if (cmd.last_aborted_cycle - write_at > s.worst_record) begin
+          s.worst_record = cmd.last_aborted_cycle - write_at;
           s.worst_record_at = at;
         end
-        if (s.stall_pct == 0) begin
-          s.deadline_runs++;
-          if (record_at > longint'(ABORT_PORT_DEADLINE))
-            sb.fail($sformatf(
-                    "%s: last ABORTED record %0d cycles after the write, above %0d",
-                    where,
-                    record_at,
-                    ABORT_PORT_DEADLINE
-                    ));
-          step_end = write_at;
-          if (decoding == ctx) begin
-            step_end = -1;
-            foreach (probe_falls[i]) if (step_end < 0 && probe_falls[i] > write_at) step_end = probe_falls[i];
-            if (step_end < 0) step_end = write_at + 1000000;
-            if (step_end - write_at > s.worst_step) s.worst_step = step_end - write_at;
-            if (step_end - write_at > longint'(ABORT_STEP_DEADLINE))
-              sb.fail($sformatf(
-                      "%s: dec_busy still high %0d cycles after the write, above %0d",
-                      where,
-                      step_end - write_at,
-                      ABORT_STEP_DEADLINE
-                      ));
-          end
-          if (cmd.last_aborted_cycle - step_end > longint'(ABORT_DEADLINE))
-            sb.fail($sformatf(
-                    "%s: last ABORTED record %0d cycles after the decoder step, above %0d",
-                    where,
-                    cmd.last_aborted_cycle - step_end,
-                    ABORT_DEADLINE
-                    ));
-        end
+        if (s.stall_pct == 0) s.deadline_runs++;
+        check_deadline(s, where, cmd, decoding == ctx);
       end
 
-      // Slot release at the ports
-      if (free_at < 0 || ref_at < 0) begin
-        sb.fail($sformatf("%s: slot not seen free (record and tlast %0d)", where, ref_at));
-        return;
-      end
-      if (free_at > s.worst_free) begin
-        s.worst_free = free_at;
-        s.worst_free_low = owned_at + 1;
-        s.worst_free_at = at;
-      end
-      if (free_at - ref_at > s.worst_wait) begin
-        s.worst_wait = free_at - ref_at;
-        s.worst_wait_low = owned_at - ref_at + 1;
-        s.worst_wait_at = at;
-      end
-      if (owned_at >= ref_at + lag)
-        sb.fail($sformatf(
-                "%s: slot of context %0d still owned %0d cycles after its record and tlast, freed by %0d (limit %0d)",
-                where,
-                ctx,
-                owned_at - ref_at,
-                free_at - ref_at,
-                lag
-                ));
-      else if (free_at > ref_at + lag)
-        sb.fail($sformatf("%s: release bound not decided at the ports", where));
+      judge_release(s, where, at, write_at, v);
       if (sb.verbose) begin
         string state, met;
         state = "decoder idle";
@@ -1159,9 +1241,9 @@ package bpb_gap_pkg;
         met = "";
         if (load_seen(ctx, write_at + 1)) met = ", load start met";
         $display(
-            "%s: %s, %0d ABORTED, last %0d after the write, slot free %0d to %0d after it (record and tlast at %0d)%s",
+            "%s: %s, %0d ABORTED, last %0d after the write, released %0d to %0d after record and tlast at %0d%s",
             where, state, cmd.aborted, cmd.aborted > 0 ? cmd.last_aborted_cycle - write_at : -1,
-            owned_at + 1, free_at, ref_at, met);
+            v.low(), v.high(), v.ref_cycle - write_at, met);
       end
     endfunction
 
@@ -1189,10 +1271,10 @@ package bpb_gap_pkg;
                s.runs, s.aborted, s.meetings, other);
       $display("  write to last ABORTED record: at most %0d cycles (write at %0d)%s",
                s.worst_record, s.worst_record_at, limit);
-      $display("  write to slot free: at most %0d to %0d cycles (write at %0d)", s.worst_free_low,
-               s.worst_free, s.worst_free_at);
-      $display("  record and tlast to slot free: at most %0d to %0d cycles (write at %0d, limit %0d)",
-               s.worst_wait_low, s.worst_wait, s.worst_wait_at, bpb_model::RELEASE_LAG);
+      $display("  write to slot release: at most %0d to %0d cycles (write at %0d)", s.worst_held_low,
+               s.worst_held, s.worst_held_at);
+      $display("  record and tlast to slot release: at most %0d to %0d cycles (write at %0d, limit %0d)",
+               s.worst_release_low, s.worst_release, s.worst_release_at, bpb_model::RELEASE_LAG);
       if (s.meetings == 0) sb.fail($sformatf("%s: no write met a load start", s.name));
     endfunction
 

@@ -446,6 +446,11 @@ package bpb_tb_pkg;
     bit irq_last;
     longint irq_rise_cycle;
 
+    // BUSY reads by setup cycle, kept while log_busy is set
+    bit log_busy;
+    longint busy_setup[$];
+    bit [31:0] busy_value[$];
+
     covergroup cg_inject with function sample (int kind, int length);
       cp_kind: coverpoint kind {
         bins none = {INJ_NONE};
@@ -625,6 +630,11 @@ package bpb_tb_pkg;
 
       if (irq && !irq_last) irq_rise_cycle = e.cycle;
       irq_last = irq;
+
+      if (log_busy && e.apb && !e.apb_write && {e.paddr[11:2], 2'b00} == `BPB_REG_BUSY) begin
+        busy_setup.push_back(e.cycle - 1);
+        busy_value.push_back(e.prdata);
+      end
 
       // One error per stretch of a wrong irq level
       if (model.irq_known() && irq != model.irq_expected()) begin

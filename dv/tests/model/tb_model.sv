@@ -450,7 +450,7 @@ module tb_model;
     model.errors.delete();
   endtask
 
-  // A slot is owned until its record and tlast, and may stay owned 72 cycles
+  // A slot is owned until its record and tlast, and may stay owned 76 cycles
   task automatic test_slot_release();
     bpb_model model;
     bit [31:0] data, mask;
@@ -465,6 +465,16 @@ module tb_model;
                 "job before its record: slots %0d to %0d, contexts %02h", low, high, sure));
     record_edge(model, END_MALFORMED, 2, 10, 0);
     expect_no_model_errors(model, "short job");
+
+    // Released at most 76 cycles after the record, free from the cycle after
+    model.busy_bounds(cycle_now + 77, sure, open, low, high);
+    expect_true(low == 0 && high == 1 && open == 8'h04, $sformatf(
+                "read set up 76 cycles after the record: slots %0d to %0d, open %02h", low, high,
+                open));
+    model.busy_bounds(cycle_now + 78, sure, open, low, high);
+    expect_true(low == 0 && high == 0 && open == 0, $sformatf(
+                "read set up 77 cycles after the record: slots %0d to %0d, open %02h", low, high,
+                open));
     idle_edges(model, 10);
     model.busy_bounds(cycle_now + 1, sure, open, low, high);
     expect_true(low == 0 && high == 1 && sure == 0 && open == 8'h04, $sformatf(
@@ -478,7 +488,7 @@ module tb_model;
     idle_edges(model, 80);
     model.busy_bounds(cycle_now + 1, sure, open, low, high);
     expect_true(low == 0 && high == 0 && open == 0 && model.slots_settled(cycle_now),
-                "slot free 72 cycles after the record");
+                "slot free once the release bound has passed");
 
     // A flush in the record's cycle counts the job in flight
     short_job(model, 3, 11, 5);
