@@ -60,9 +60,27 @@ is put in where needed so that a read is set up exactly 77 cycles after the
 later of the job's record and ``tlast`` handshakes. The slot is owned in its
 release cycle and free from the next, so that read must show it free, and no
 read set up later may show it owned. The release figure is the cycle range
-the reads leave open. The slot is released 73 to 74 cycles after the record,
-and the sequencer's bound checker reports 73 cycles as the longest release
-wait of the run.
+the reads leave open. In the shapes where no other slot waits for release,
+the slot is released 73 to 74 cycles after the record.
+
+The shape "slot 3 behind three releases" reaches the specification's bound of
+76 cycles. Context 1 searches all eight nu exhaustively, and its job is
+accepted behind three jobs of context 6, so it takes slot 3. Once those have
+left, three more jobs of context 6 take slots 0 to 2 and wait behind its
+passes. The first write aborts context 1 and a second write, 72 cycles later,
+aborts context 6, so the three waiting jobs' records leave 75 to 77 cycles
+after the first write. Their slots then become ready for release in the same
+cycles as context 1's slot at the end of its dropped load, and the
+lowest-numbered-first order holds slot 3 three cycles longer. The first write
+is swept over a pass period. Because reads two cycles apart cannot show both
+sides of the bound, the points with the highest figure are run again with a
+read set up 76 cycles after the record, and the test fails unless one of them
+still shows the slot owned there. The second write is then moved from 68 to
+76 cycles after the first. The sequencer's bound checker reports 76 cycles as
+the longest release wait of the run, which takes about two minutes. With
+stop-at-first search a job simply ends at its
+first accepted pass, and the specification names ABORT as the only cause of a
+dropped load, so no shape drops a load by an early stop.
 
 ``retarget_loss`` sends the same seeded jobs three times with a reset between:
 with no command for context 0, with a retarget of context 0 (a commit of a new
@@ -88,7 +106,9 @@ Abort, pass being decoded (``dec_busy`` low after)     76 (12)   3 cycles (6)   
 Abort, pass just ended and being checked               76        2 to 3 cycles    ``make test`` (abort_ports)
 Abort, records in the record queue                     76        4 cycles         ``make test`` (abort_ports)
 Slot release after record and ``tlast``, ABORT on a    76        73 to 74 cycles  ``make test`` (abort_load)
-pass load
+pass load, no other slot waiting
+Slot release after record and ``tlast``, job in slot   76        76 cycles        ``make test`` (abort_load)
+3 behind three releases
 Retargeting loss, 300 jobs, against no command         2 %       −2.56 %          ``make test`` (retarget_loss)
 Retargeting loss, 300 jobs, against flushes            2 %       0.000 %          ``make test`` (retarget_loss)
 Retargeting loss, 10,000 jobs, against no command      2 %       −5.81 %          ``make retarget-full``

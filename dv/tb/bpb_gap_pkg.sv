@@ -25,6 +25,25 @@ package bpb_gap_pkg;
     bpb_job_item job;
     bpb_job_item other;
 
+    // Queue shape: jobs released before the aborted job's passes, jobs
+    // accepted while it decodes, and the abort of their context
+    bpb_job_item ahead[$];
+    bpb_job_item behind[$];
+    int second_ctx;
+    longint second_gap;
+
+    // BUSY slot bit of the aborted job, or -1 to judge by the slot count
+    int slot;
+
+    // Queue shape: best write, its records of context 6 after the first
+    // write, replays that reached the bound, and the figure per second gap
+    longint best_at;
+    longint best_first;
+    longint best_last;
+    int replays;
+    int reached;
+    longint gap_release[longint];
+
     // Probe schedule of the run without an abort
     longint loads[$];
     longint rises[$];
@@ -50,10 +69,17 @@ package bpb_gap_pkg;
     longint worst_release_at;
     longint worst_step;
 
+    // Release figure of every write, cycles from record and tlast
+    longint point_at[$];
+    longint point_release[$];
+    longint point_ref[$];
+
     function new(string shape_name, bpb_cfg_t shape_cfg);
       name = shape_name;
       cfg = shape_cfg;
       other_gap = -1;
+      slot = -1;
+      best_at = -1;
       worst_record = -1;
       worst_held = -1;
       worst_release = -1000000;
@@ -936,17 +962,21 @@ package bpb_gap_pkg;
       @(apb_vif.drv_cb);
     endtask
 
-    // ABORT of the shape's context `edges` edges from now, then BUSY polled
-    // back to back. Once the aborted records and tlasts are out, one idle cycle
+    // ABORT of the shape's context `edges` edges from now, and of its second
+    // context second_gap cycles later when that is set, then BUSY polled back
+    // to back. Once the aborted records and tlasts are out, one idle cycle
     // may be put in so that a read is set up exactly `aim` cycles after them,
     // because reads two cycles apart could otherwise straddle the bound.
     task abort_and_poll(bpb_load_shape s, int index, longint edges, longint aim,
                         bpb_release_view v);
       longint rel, write_at, setups[$];
       bit [31:0] values[$];
+      bit second;
       int ctx;
       ctx = s.job.ctx;
       if (apb.busy || edges < 2) $fatal(1, "ABORT write %0d edges ahead cannot be placed", edges);
+      if (s.second_gap > 0 && s.second_gap < 3)
+        $fatal(1, "second ABORT write %0d cycles after the first cannot be placed", s.second_gap);
       apb.busy = 1;
       repeat (edges - 2) @(apb_vif.drv_cb);
       abort_write(ctx);
@@ -957,10 +987,24 @@ package bpb_gap_pkg;
       // Edges counted from the access cycle of the first write
       rel = 0;
       write_at = -1;
+      second = s.second_gap > 0;
       while (rel < 4000) begin
         bit [31:0] value;
         longint setup, latest;
         bit owned;
+
+        // Second write, whose setup phase a read must not take
+        if (second && s.second_gap - rel - 2 < 2) begin
+          if (s.second_gap - rel - 2 == 1) begin
+            apb.idle();
+            @(apb_vif.drv_cb);
+            rel++;
+          end
+          abort_write(s.second_ctx);
+          rel += 2;
+          second = 0;
+          continue;
+        end
 
         if (v.ref_cycle >= 0 && write_at >= 0) begin
           longint target;
@@ -995,7 +1039,7 @@ package bpb_gap_pkg;
         values.push_back(value);
         if (sb.model.abort_log[index].size == 0) break;
 
-        owned = shows_owned(value, ctx, setup);
+        owned = s.slot >= 0 ? value[8+s.slot] : shows_owned(value, ctx, setup);
         if (owned) begin
           v.last_owned = setup;
           v.first_free = -1;
@@ -1010,7 +1054,7 @@ package bpb_gap_pkg;
           latest = release_reference(s, index);
           if (latest >= 0) v.ref_cycle = latest;
         end
-        if (v.ref_cycle >= 0 && !owned && setup >= v.ref_cycle + aim) break;
+        if (v.ref_cycle >= 0 && !second && !owned && setup >= v.ref_cycle + aim) break;
       end
       apb.idle();
 
@@ -1164,6 +1208,9 @@ package bpb_gap_pkg;
                           v.ref_cycle));
         return;
       end
+      s.point_at.push_back(at);
+      s.point_release.push_back(v.high());
+      s.point_ref.push_back(v.ref_cycle - write_at);
       if (v.first_free - 1 - write_at > s.worst_held) begin
         s.worst_held = v.first_free - 1 - write_at;
         s.worst_held_low = v.last_owned - write_at;
@@ -1289,8 +1336,270 @@ package bpb_gap_pkg;
       return s;
     endfunction
 
+    // Queue shape: the aborted job of context 1 is accepted behind three jobs
+    // of context 6, which hold the lower slots, so it takes the highest one.
+    // Three more jobs of context 6 take the lower slots once the first three
+    // are released, and wait behind its passes.
+    function bpb_load_shape queue_shape(string name, bpb_cfg_t cfg);
+      bpb_load_shape s;
+      s = new(name, cfg);
+      s.job = bpb_job_item::coded(1, 60, 0, 8, 5, $urandom, 8.0, 1.5);
+      for (int i = 0; i < 3; i++) begin
+        s.ahead.push_back(bpb_job_item::coded(6, 20 + i, 0, 8, 0, $urandom, 8.0, 1.5));
+        s.behind.push_back(bpb_job_item::coded(6, 24 + i, 0, 8, 0, $urandom, 8.0, 1.5));
+      end
+
+      // The second and third jobs ahead are one beat long. They end MALFORMED
+      // behind the first without a pass, which saves two passes a run.
+      s.ahead[1].make_short(1);
+      s.ahead[2].make_short(1);
+      s.second_ctx = 6;
+      return s;
+    endfunction
+
+    // One run of the queue shape from reset. The first ABORT write is `at`
+    // cycles after the first beat of context 1's job, the second `gap` cycles
+    // after the first, and a BUSY read is aimed `aim` cycles after the
+    // aborted job's record and tlast. A schedule run without a write when
+    // `at` is negative.
+    task queue_run(bpb_load_shape s, longint at, longint gap, longint aim,
+                   output bpb_release_view v);
+      bit [31:0] value;
+      bit slot_read;
+      int index;
+      v = new();
+      reset_dut();
+      sink.stall_pct = 0;
+      apb.write(ctx_reg(s.job.ctx, `BPB_CTX_NU), {24'b0, s.cfg.nu});
+      apb.write(ctx_reg(s.job.ctx, `BPB_CTX_CFG), cfg_word(s.cfg));
+      apb.commit(s.job.ctx);
+      s.second_gap = gap;
+      s.job.job = null;
+      foreach (s.ahead[i]) s.ahead[i].job = null;
+      foreach (s.behind[i]) s.behind[i].job = null;
+      index = sb.model.abort_log.size();
+      probe_loads.delete();
+      probe_load_ctxs.delete();
+      probe_rises.delete();
+      probe_falls.delete();
+      slot_read = 0;
+      fork
+        begin
+          foreach (s.ahead[i]) send_all(s.ahead[i]);
+          send_all(s.job);
+          while (!slot_read) @(llr_vif.drv_cb);
+          foreach (s.behind[i]) send_all(s.behind[i]);
+        end
+        begin
+          int slot;
+          foreach (s.ahead[i]) wait_ended(s.ahead[i]);
+          wait_cycles(bpb_model::RELEASE_LAG + 2);
+
+          // The job of context 1 alone in flight, so its slot shows
+          apb.read(`BPB_REG_BUSY, value);
+          slot = -1;
+          for (int b = 0; b < NUM_SLOTS; b++) if (value[8+b]) slot = b;
+          if ($countones(value[11:8]) != 1 || !value[s.job.ctx])
+            sb.fail($sformatf("%s: BUSY reads %03h with only context %0d's job in flight", s.name,
+                              value[11:0], s.job.ctx));
+          else if (s.slot < 0) s.slot = slot;
+          else if (slot != s.slot)
+            sb.fail($sformatf("%s: context %0d's job took slot %0d, slot %0d before", s.name,
+                              s.job.ctx, slot, s.slot));
+          slot_read = 1;
+
+          if (at >= 0) begin
+            longint now;
+            @(apb_vif.drv_cb);
+            #1;
+            now = sb.cycle;
+            @(apb_vif.drv_cb);
+            abort_and_poll(s, index, s.job.job.accept_cycle + at - now - 1, aim, v);
+          end
+        end
+      join
+      drain_and_check();
+
+      expect_status(s.ahead[0], END_DECODED, $sformatf("%s, first job ahead", s.name));
+      for (int i = 1; i < s.ahead.size(); i++)
+      expect_status(s.ahead[i], END_MALFORMED, $sformatf("%s, short job ahead", s.name));
+      if (at < 0) begin
+        take_schedule(s);
+        return;
+      end
+      expect_status(s.job, END_ABORTED, $sformatf("%s, write at %0d", s.name, at));
+      foreach (s.behind[i])
+      expect_status(s.behind[i], END_ABORTED, $sformatf("%s, write at %0d, job behind", s.name, at));
+    endtask
+
+    // Figures of a queue run: both commands against the port deadline, the
+    // release bound of context 1's slot, and the records of context 6
+    // counted from the first write. A replay, whose read is aimed at the
+    // bound itself, only checks that no read after the bound shows the slot.
+    function void queue_judge(bpb_load_shape s, longint at, int index, bpb_release_view v,
+                              bit replay, output longint first_at, output longint last_at);
+      bpb_abort_cmd cmd[2];
+      string where;
+      where = $sformatf("%s, writes %0d and %0d cycles after the first beat", s.name, at,
+                        at + s.second_gap);
+      first_at = -1;
+      last_at  = -1;
+      if (index + 1 >= sb.model.abort_log.size()) begin
+        sb.fail($sformatf("%s: the two writes were not seen", where));
+        return;
+      end
+      foreach (cmd[i]) cmd[i] = sb.model.abort_log[index+i];
+      if (cmd[0].write_cycle - s.job.job.accept_cycle != at ||
+          cmd[1].write_cycle - cmd[0].write_cycle != s.second_gap)
+        sb.fail($sformatf(
+                "%s: writes landed %0d and %0d cycles after the first beat",
+                where,
+                cmd[0].write_cycle - s.job.job.accept_cycle,
+                cmd[1].write_cycle - s.job.job.accept_cycle
+                ));
+      foreach (s.behind[i]) begin
+        longint offset;
+        if (s.behind[i].job == null || !s.behind[i].job.ended) continue;
+        offset = s.behind[i].job.record_cycle - cmd[0].write_cycle;
+        if (first_at < 0 || offset < first_at) first_at = offset;
+        if (offset > last_at) last_at = offset;
+      end
+      if (replay) begin
+        if (v.ref_cycle < 0)
+          sb.fail($sformatf("%s, replay: record or tlast of context %0d not seen", where,
+                            s.job.ctx));
+        else if (v.last_owned > v.ref_cycle + bpb_model::RELEASE_LAG)
+          sb.fail($sformatf(
+                  "%s, replay: slot of context %0d owned at a read set up %0d cycles after its record and tlast (limit %0d)",
+                  where,
+                  s.job.ctx,
+                  v.low(),
+                  bpb_model::RELEASE_LAG
+                  ));
+        return;
+      end
+
+      s.runs++;
+      if (load_seen(s.job.ctx, cmd[0].write_cycle + 1)) s.meetings++;
+      if (cmd[0].aborted > 0) s.aborted++;
+      s.deadline_runs++;
+      foreach (cmd[i]) begin
+        check_deadline(s, where, cmd[i], decoding_at(cmd[i].write_cycle) == cmd[i].ctx);
+        if (cmd[i].last_aborted_cycle - cmd[i].write_cycle > s.worst_record) begin
+          s.worst_record = cmd[i].last_aborted_cycle - cmd[i].write_cycle;
+          s.worst_record_at = at;
+        end
+      end
+      judge_release(s, where, at, cmd[0].write_cycle, v);
+      if (sb.verbose)
+        $display(
+            "%s: records of context 6 %0d to %0d after the first, slot %0d released %0d to %0d after record and tlast at %0d",
+            where, first_at, last_at, s.slot, v.low(), v.high(), v.ref_cycle - cmd[0].write_cycle);
+    endfunction
+
+    // Writes swept over one pass period of the queue shape, the second write
+    // 72 cycles after the first. The points with the highest figure are run
+    // again with a read aimed at the bound itself, and the best of them with
+    // the second write moved.
+    task queue_sweep(bpb_load_shape s);
+      bpb_release_view v;
+      longint behind_end, period, top, first_at, last_at, best, best_first, best_last;
+      int p, index;
+      queue_run(s, -1, 0, 0, v);
+      if (s.slot != NUM_SLOTS - 1)
+        sb.fail($sformatf("%s: context %0d's job took slot %0d, the shape needs slot %0d", s.name,
+                          s.job.ctx, s.slot, NUM_SLOTS - 1));
+      behind_end = s.behind[$].job.tlast_cycle - s.job.job.accept_cycle;
+      p = -1;
+      foreach (s.loads[i])
+      if (p < 0 && s.decoding[i] == s.job.ctx && s.loads[i] > behind_end + 8 &&
+          i + 1 < s.loads.size() && s.decoding[i+1] == s.job.ctx)
+        p = i;
+      if (p < 0) begin
+        sb.fail($sformatf("%s: no pass of context %0d loads after the jobs behind it", s.name,
+                          s.job.ctx));
+        return;
+      end
+      period = s.loads[p+1] - s.loads[p];
+      if (s.rises[p+1] - s.rises[p] > period) period = s.rises[p+1] - s.rises[p];
+
+      for (longint at = s.loads[p] - 4; at <= s.loads[p] + period + 4; at++) begin
+        index = sb.model.abort_log.size();
+        queue_run(s, at, 72, bpb_model::RELEASE_LAG + 1, v);
+        queue_judge(s, at, index, v, 0, first_at, last_at);
+      end
+
+      // Replays of the highest points, a read set up at the bound
+      top = s.worst_release;
+      best = -1;
+      foreach (s.point_at[i]) begin
+        longint at, ref_at;
+        if (s.point_release[i] != top || s.replays >= 4) continue;
+        at = s.point_at[i];
+        s.replays++;
+        index = sb.model.abort_log.size();
+        queue_run(s, at, 72, bpb_model::RELEASE_LAG, v);
+        queue_judge(s, at, index, v, 1, first_at, last_at);
+        ref_at = v.ref_cycle - sb.model.abort_log[index].write_cycle;
+        if (ref_at != s.point_ref[i])
+          sb.fail($sformatf("%s, replay of the write at %0d: record and tlast %0d cycles after the write, %0d before",
+                            s.name, at, ref_at, s.point_ref[i]));
+        if (!v.aimed) begin
+          sb.fail($sformatf("%s, replay of the write at %0d: no read set up %0d cycles after the record and tlast",
+                            s.name, at, bpb_model::RELEASE_LAG));
+          continue;
+        end
+        if (sb.verbose)
+          $display("%s, replay of the write at %0d: slot %s at the read set up %0d cycles after the record and tlast (%0d after the write)",
+                   s.name, at, v.aimed_owned ? "owned" : "free", bpb_model::RELEASE_LAG, ref_at);
+        if (!v.aimed_owned) continue;
+        s.reached++;
+        if (best < 0) begin
+          best = at;
+          best_first = first_at;
+          best_last = last_at;
+        end
+      end
+      if (best < 0) begin
+        sb.fail($sformatf(
+                "%s: no write kept the slot owned up to a read set up %0d cycles after the record and tlast",
+                s.name,
+                bpb_model::RELEASE_LAG
+                ));
+        return;
+      end
+      s.best_at = best;
+      s.best_first = best_first;
+      s.best_last = best_last;
+
+      // Second write moved around the best point
+      for (longint gap = 68; gap <= 76; gap++) begin
+        if (gap == 72) continue;
+        index = sb.model.abort_log.size();
+        queue_run(s, best, gap, bpb_model::RELEASE_LAG + 1, v);
+        queue_judge(s, best, index, v, 0, first_at, last_at);
+        s.gap_release[gap] = v.high();
+      end
+    endtask
+
+    function void report_queue(bpb_load_shape s);
+      string gaps;
+      report_load(s);
+      if (s.best_at < 0) return;
+      gaps = "";
+      foreach (s.gap_release[gap]) gaps = {gaps, $sformatf(" %0d:%0d", gap, s.gap_release[gap])};
+      $display(
+          "  context %0d's job in slot %0d, %0d of %0d replays owned at the read set up %0d cycles after record and tlast",
+          s.job.ctx, s.slot, s.reached, s.replays, bpb_model::RELEASE_LAG);
+      $display(
+          "  write at %0d: context 6 records %0d to %0d cycles after it, slot released exactly %0d cycles after record and tlast",
+          s.best_at, s.best_first, s.best_last, bpb_model::RELEASE_LAG);
+      $display("  second write moved, cycles after the first and the upper end of the release figure:%s",
+               gaps);
+    endfunction
+
     task test_abort_load();
-      bpb_load_shape shapes[$], s;
+      bpb_load_shape shapes[$], s, queue;
       bpb_cfg_t search8, cfg;
       bpb_job_item meeting;
       longint meet, period, first_cycle;
@@ -1411,7 +1720,13 @@ package bpb_gap_pkg;
       s.add_spread(s.rises[s.pass_interval(2)], s.rises[s.pass_interval(3)], 6);
       foreach (s.points[i]) load_run(s, s.points[i]);
 
+      // Aborted job in the highest slot, whose release waits behind the
+      // three lower slots
+      queue = queue_shape("slot 3 behind three releases", search8);
+      queue_sweep(queue);
+
       foreach (shapes[i]) report_load(shapes[i]);
+      report_queue(queue);
       if (shapes[1].meetings < 2) sb.fail("the sweep did not meet both load starts of its period");
       $display("abort_load: %0d cycles", sb.cycle - first_cycle);
     endtask
