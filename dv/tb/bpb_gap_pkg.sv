@@ -25,6 +25,25 @@ package bpb_gap_pkg;
     bpb_job_item job;
     bpb_job_item other;
 
+    // Queue shape: jobs released before the aborted job's passes, jobs
+    // accepted while it decodes, and the abort of their context
+    bpb_job_item ahead[$];
+    bpb_job_item behind[$];
+    int second_ctx;
+    longint second_gap;
+
+    // BUSY slot bit of the aborted job, or -1 to judge by the slot count
+    int slot;
+
+    // Queue shape: best write, its records of context 6 after the first
+    // write, replays that reached the bound, and the figure per second gap
+    longint best_at;
+    longint best_first;
+    longint best_last;
+    int replays;
+    int reached;
+    longint gap_release[longint];
+
     // Probe schedule of the run without an abort
     longint loads[$];
     longint rises[$];
@@ -42,21 +61,28 @@ package bpb_gap_pkg;
     int deadline_runs;
     longint worst_record;
     longint worst_record_at;
-    longint worst_free;
-    longint worst_free_low;
-    longint worst_free_at;
-    longint worst_wait;
-    longint worst_wait_low;
-    longint worst_wait_at;
+    longint worst_held;
+    longint worst_held_low;
+    longint worst_held_at;
+    longint worst_release;
+    longint worst_release_low;
+    longint worst_release_at;
     longint worst_step;
+
+    // Release figure of every write, cycles from record and tlast
+    longint point_at[$];
+    longint point_release[$];
+    longint point_ref[$];
 
     function new(string shape_name, bpb_cfg_t shape_cfg);
       name = shape_name;
       cfg = shape_cfg;
       other_gap = -1;
+      slot = -1;
+      best_at = -1;
       worst_record = -1;
-      worst_free = -1;
-      worst_wait = -1000000;
+      worst_held = -1;
+      worst_release = -1000000;
       worst_step = -1;
     endfunction
 
@@ -90,6 +116,31 @@ package bpb_gap_pkg;
       count = 0;
       foreach (decoding[i]) if (decoding[i] == job.ctx) count++;
       return count;
+    endfunction
+  endclass
+
+  // BUSY reads after an abort against the aborted job's record and tlast.
+  // The slot is released in the cycle of the last read set up while it was
+  // owned, or in one of the cycles up to the first read after it showing it free.
+  class bpb_release_view;
+    longint ref_cycle;
+    longint last_owned;
+    longint first_free;
+    bit aimed;
+    bit aimed_owned;
+
+    function new();
+      ref_cycle  = -1;
+      last_owned = -1;
+      first_free = -1;
+    endfunction
+
+    function longint low();
+      return last_owned - ref_cycle;
+    endfunction
+
+    function longint high();
+      return first_free - 1 - ref_cycle;
     endfunction
   endclass
 
@@ -896,19 +947,9 @@ package bpb_gap_pkg;
       return $countones(value[11:8]) > others;
     endfunction
 
-    // ABORT write `edges` edges from now, then BUSY polled back to back.
-    // Once the aborted records and tlasts are out, one idle cycle may be put
-    // in so that a read lands on the last cycle of the release bound, because
-    // reads two cycles apart could otherwise straddle it.
-    task abort_and_poll(bpb_load_shape s, int index, longint edges, output longint free_at,
-                        output longint owned_at, output longint ref_at);
-      longint rel, target, write_at, lag;
-      int ctx;
-      ctx = s.job.ctx;
-      lag = bpb_model::RELEASE_LAG;
-      if (apb.busy || edges < 2) $fatal(1, "ABORT write %0d edges ahead cannot be placed", edges);
-      apb.busy = 1;
-      repeat (edges - 2) @(apb_vif.drv_cb);
+    // APB write of CMD with ABORT set, driven from an edge so that its access
+    // phase is sampled two edges later
+    task abort_write(int ctx);
       apb_vif.drv_cb.psel <= 1'b1;
       apb_vif.drv_cb.penable <= 1'b0;
       apb_vif.drv_cb.pwrite <= 1'b1;
@@ -919,21 +960,63 @@ package bpb_gap_pkg;
       @(apb_vif.drv_cb);
       apb_vif.drv_cb.penable <= 1'b1;
       @(apb_vif.drv_cb);
+    endtask
 
+    // ABORT of the shape's context `edges` edges from now, and of its second
+    // context second_gap cycles later when that is set, then BUSY polled back
+    // to back. Once the aborted records and tlasts are out, one idle cycle
+    // may be put in so that a read is set up exactly `aim` cycles after them,
+    // because reads two cycles apart could otherwise straddle the bound.
+    task abort_and_poll(bpb_load_shape s, int index, longint edges, longint aim,
+                        bpb_release_view v);
+      longint rel, write_at, setups[$];
+      bit [31:0] values[$];
+      bit second;
+      int ctx;
+      ctx = s.job.ctx;
+      if (apb.busy || edges < 2) $fatal(1, "ABORT write %0d edges ahead cannot be placed", edges);
+      if (s.second_gap > 0 && s.second_gap < 3)
+        $fatal(1, "second ABORT write %0d cycles after the first cannot be placed", s.second_gap);
+      apb.busy = 1;
+      repeat (edges - 2) @(apb_vif.drv_cb);
+      abort_write(ctx);
+      sb.busy_setup.delete();
+      sb.busy_value.delete();
+      sb.log_busy = 1;
+
+      // Edges counted from the access cycle of the first write
       rel = 0;
-      target = -1;
       write_at = -1;
-      free_at = -1;
-      owned_at = -1;
-      ref_at = -1;
+      second = s.second_gap > 0;
       while (rel < 4000) begin
         bit [31:0] value;
-        longint shown;
-        if (target > rel + 1 && (target - rel) % 2 == 1) begin
-          apb.idle();
-          @(apb_vif.drv_cb);
-          rel++;
+        longint setup, latest;
+        bit owned;
+
+        // Second write, whose setup phase a read must not take
+        if (second && s.second_gap - rel - 2 < 2) begin
+          if (s.second_gap - rel - 2 == 1) begin
+            apb.idle();
+            @(apb_vif.drv_cb);
+            rel++;
+          end
+          abort_write(s.second_ctx);
+          rel += 2;
+          second = 0;
+          continue;
         end
+
+        if (v.ref_cycle >= 0 && write_at >= 0) begin
+          longint target;
+          target = v.ref_cycle + aim - write_at;
+          if (target > rel + 1 && (target - rel - 1) % 2 == 1) begin
+            apb.idle();
+            @(apb_vif.drv_cb);
+            rel++;
+            continue;
+          end
+        end
+
         apb_vif.drv_cb.psel <= 1'b1;
         apb_vif.drv_cb.penable <= 1'b0;
         apb_vif.drv_cb.pwrite <= 1'b0;
@@ -947,39 +1030,64 @@ package bpb_gap_pkg;
         value = apb_vif.drv_cb.prdata;
         if (write_at < 0 && sb.model.abort_log.size() > index)
           write_at = sb.model.abort_log[index].write_cycle;
-        if (write_at < 0) continue;
+        if (write_at < 0) begin
+          sb.fail($sformatf("%s: ABORT write not seen two cycles after its access", s.name));
+          break;
+        end
+        setup = write_at + rel - 1;
+        setups.push_back(setup);
+        values.push_back(value);
         if (sb.model.abort_log[index].size == 0) break;
 
-        // Registers of the setup cycle
-        shown = rel - 2;
-        if (shows_owned(value, ctx, write_at + shown)) begin
-          owned_at = shown;
-          free_at  = -1;
-        end else if (free_at < 0) begin
-          free_at = shown;
+        owned = s.slot >= 0 ? value[8+s.slot] : shows_owned(value, ctx, setup);
+        if (owned) begin
+          v.last_owned = setup;
+          v.first_free = -1;
+        end else if (v.first_free < 0) begin
+          v.first_free = setup;
         end
-        if (ref_at < 0) begin
-          longint latest;
+        if (v.ref_cycle >= 0 && setup == v.ref_cycle + aim) begin
+          v.aimed = 1;
+          v.aimed_owned = owned;
+        end
+        if (v.ref_cycle < 0) begin
           latest = release_reference(s, index);
-          if (latest >= 0) begin
-            ref_at = latest - write_at;
-            target = ref_at + lag + 2;
-          end
+          if (latest >= 0) v.ref_cycle = latest;
         end
-        if (free_at >= 0 && ref_at >= 0 && (free_at <= ref_at + lag || owned_at >= ref_at + lag))
-          break;
+        if (v.ref_cycle >= 0 && !second && !owned && setup >= v.ref_cycle + aim) break;
       end
       apb.idle();
+
+      // The reads as the monitor saw them, one edge later
+      @(apb_vif.drv_cb);
+      sb.log_busy = 0;
       apb.busy = 0;
+      if (sb.busy_setup.size() != setups.size()) begin
+        sb.fail($sformatf("%s: %0d BUSY reads placed, %0d seen", s.name, setups.size(),
+                          sb.busy_setup.size()));
+        return;
+      end
+      foreach (setups[i])
+      if (sb.busy_setup[i] != setups[i] || sb.busy_value[i] != values[i]) begin
+        sb.fail($sformatf(
+                "%s: BUSY read counted as set up in cycle %0d was set up in cycle %0d",
+                s.name,
+                setups[i],
+                sb.busy_setup[i]
+                ));
+        return;
+      end
     endtask
 
     // One run from reset, with the write `at` cycles after the first beat,
     // or a schedule run without a write when `at` is negative
     task load_run(bpb_load_shape s, longint at);
       bpb_job_item first, second;
-      longint start, free_at, owned_at, ref_at;
+      bpb_release_view v;
+      longint start;
       int ctx, index;
       ctx = s.job.ctx;
+      v = new();
       reset_dut();
       sink.stall_pct = s.stall_pct;
       apb.write(ctx_reg(ctx, `BPB_CTX_NU), {24'b0, s.cfg.nu});
@@ -1006,7 +1114,7 @@ package bpb_gap_pkg;
             send_all(second);
           end
         end
-        if (at >= 0) abort_and_poll(s, index, start, free_at, owned_at, ref_at);
+        if (at >= 0) abort_and_poll(s, index, start, bpb_model::RELEASE_LAG + 1, v);
       join
       drain_and_check();
 
@@ -1015,7 +1123,7 @@ package bpb_gap_pkg;
         sb.fail($sformatf("%s: jobs not sent back to back as planned", s.name));
       if (s.other != null) expect_status(s.other, END_DECODED, $sformatf("%s, other job", s.name));
       if (at < 0) take_schedule(s);
-      else judge(s, at, index, free_at, owned_at, ref_at);
+      else judge(s, at, index, v);
     endtask
 
     function void take_schedule(bpb_load_shape s);
@@ -1050,14 +1158,91 @@ package bpb_gap_pkg;
                  s.decoding[i], s.loads[i], s.rises[i], s.falls[i], s.record_at);
     endfunction
 
-    function void judge(bpb_load_shape s, longint at, int index, longint free_at,
-                        longint owned_at, longint ref_at);
+    // Last ABORTED record of a command against the port deadline, and the
+    // aborted context's decoder step when one of its passes was decoding
+    function void check_deadline(bpb_load_shape s, string where, bpb_abort_cmd cmd, bit decoding);
+      longint record_at, step_end;
+      if (cmd.aborted == 0 || s.stall_pct != 0) return;
+      record_at = cmd.last_aborted_cycle - cmd.write_cycle;
+      if (record_at > longint'(ABORT_PORT_DEADLINE))
+        sb.fail($sformatf(
+                "%s: last ABORTED record of context %0d %0d cycles after the write, above %0d",
+                where,
+                cmd.ctx,
+                record_at,
+                ABORT_PORT_DEADLINE
+                ));
+      step_end = cmd.write_cycle;
+      if (decoding) begin
+        step_end = -1;
+        foreach (probe_falls[i])
+        if (step_end < 0 && probe_falls[i] > cmd.write_cycle) step_end = probe_falls[i];
+        if (step_end < 0) step_end = cmd.write_cycle + 1000000;
+        if (step_end - cmd.write_cycle > s.worst_step) s.worst_step = step_end - cmd.write_cycle;
+        if (step_end - cmd.write_cycle > longint'(ABORT_STEP_DEADLINE))
+          sb.fail($sformatf(
+                  "%s: dec_busy still high %0d cycles after the write, above %0d",
+                  where,
+                  step_end - cmd.write_cycle,
+                  ABORT_STEP_DEADLINE
+                  ));
+      end
+      if (cmd.last_aborted_cycle - step_end > longint'(ABORT_DEADLINE))
+        sb.fail($sformatf(
+                "%s: last ABORTED record %0d cycles after the decoder step, above %0d",
+                where,
+                cmd.last_aborted_cycle - step_end,
+                ABORT_DEADLINE
+                ));
+    endfunction
+
+    // Release bound at the ports. The slot is owned in its release cycle and
+    // free from the next, so a read set up RELEASE_LAG cycles after the record
+    // and tlast may show it owned and a read set up one cycle later must not.
+    function void judge_release(bpb_load_shape s, string where, longint at, longint write_at,
+                                bpb_release_view v);
+      longint lag;
+      lag = bpb_model::RELEASE_LAG;
+      if (v.ref_cycle < 0 || v.first_free < 0) begin
+        sb.fail($sformatf("%s: slot not seen free (record and tlast at cycle %0d)", where,
+                          v.ref_cycle));
+        return;
+      end
+      s.point_at.push_back(at);
+      s.point_release.push_back(v.high());
+      s.point_ref.push_back(v.ref_cycle - write_at);
+      if (v.first_free - 1 - write_at > s.worst_held) begin
+        s.worst_held = v.first_free - 1 - write_at;
+        s.worst_held_low = v.last_owned - write_at;
+        s.worst_held_at = at;
+      end
+      if (v.high() > s.worst_release) begin
+        s.worst_release = v.high();
+        s.worst_release_low = v.low();
+        s.worst_release_at = at;
+      end
+      if (v.last_owned > v.ref_cycle + lag)
+        sb.fail($sformatf(
+                "%s: slot of context %0d owned at a read set up %0d cycles after its record and tlast (limit %0d)",
+                where,
+                s.job.ctx,
+                v.low(),
+                lag
+                ));
+      else if (v.first_free > v.ref_cycle + lag + 1)
+        sb.fail($sformatf(
+                "%s: no read set up %0d cycles after the record and tlast, release bound not decided",
+                where,
+                lag + 1
+                ));
+    endfunction
+
+    function void judge(bpb_load_shape s, longint at, int index, bpb_release_view v);
       bpb_abort_cmd cmd;
-      longint write_at, record_at, step_end, lag;
+      longint write_at;
       int ctx, decoding, last;
       string where;
       ctx = s.job.ctx;
-      lag = bpb_model::RELEASE_LAG;
       where = $sformatf("%s, write %0d cycles after the first beat", s.name, at);
       if (index >= sb.model.abort_log.size()) begin
         sb.fail($sformatf("%s: the write was not seen", where));
@@ -1083,75 +1268,19 @@ package bpb_gap_pkg;
 
       // ABORTED unless the last pass may have completed
       last = s.pass_interval(s.passes() - 1);
-      if (last >= 0 && at < s.falls[last])
-        expect_status(s.job, END_ABORTED, where);
+      if (last >= 0 && at < s.falls[last]) expect_status(s.job, END_ABORTED, where);
 
       if (cmd.aborted > 0) begin
         s.aborted++;
-        record_at = cmd.last_aborted_cycle - write_at;
-        if (record_at > s.worst_record) begin
-          s.worst_record = record_at;
+        if (cmd.last_aborted_cycle - write_at > s.worst_record) begin
+          s.worst_record = cmd.last_aborted_cycle - write_at;
           s.worst_record_at = at;
         end
-        if (s.stall_pct == 0) begin
-          s.deadline_runs++;
-          if (record_at > longint'(ABORT_PORT_DEADLINE))
-            sb.fail($sformatf(
-                    "%s: last ABORTED record %0d cycles after the write, above %0d",
-                    where,
-                    record_at,
-                    ABORT_PORT_DEADLINE
-                    ));
-          step_end = write_at;
-          if (decoding == ctx) begin
-            step_end = -1;
-            foreach (probe_falls[i]) if (step_end < 0 && probe_falls[i] > write_at) step_end = probe_falls[i];
-            if (step_end < 0) step_end = write_at + 1000000;
-            if (step_end - write_at > s.worst_step) s.worst_step = step_end - write_at;
-            if (step_end - write_at > longint'(ABORT_STEP_DEADLINE))
-              sb.fail($sformatf(
-                      "%s: dec_busy still high %0d cycles after the write, above %0d",
-                      where,
-                      step_end - write_at,
-                      ABORT_STEP_DEADLINE
-                      ));
-          end
-          if (cmd.last_aborted_cycle - step_end > longint'(ABORT_DEADLINE))
-            sb.fail($sformatf(
-                    "%s: last ABORTED record %0d cycles after the decoder step, above %0d",
-                    where,
-                    cmd.last_aborted_cycle - step_end,
-                    ABORT_DEADLINE
-                    ));
-        end
+        if (s.stall_pct == 0) s.deadline_runs++;
+        check_deadline(s, where, cmd, decoding == ctx);
       end
 
-      // Slot release at the ports
-      if (free_at < 0 || ref_at < 0) begin
-        sb.fail($sformatf("%s: slot not seen free (record and tlast %0d)", where, ref_at));
-        return;
-      end
-      if (free_at > s.worst_free) begin
-        s.worst_free = free_at;
-        s.worst_free_low = owned_at + 1;
-        s.worst_free_at = at;
-      end
-      if (free_at - ref_at > s.worst_wait) begin
-        s.worst_wait = free_at - ref_at;
-        s.worst_wait_low = owned_at - ref_at + 1;
-        s.worst_wait_at = at;
-      end
-      if (owned_at >= ref_at + lag)
-        sb.fail($sformatf(
-                "%s: slot of context %0d still owned %0d cycles after its record and tlast, freed by %0d (limit %0d)",
-                where,
-                ctx,
-                owned_at - ref_at,
-                free_at - ref_at,
-                lag
-                ));
-      else if (free_at > ref_at + lag)
-        sb.fail($sformatf("%s: release bound not decided at the ports", where));
+      judge_release(s, where, at, write_at, v);
       if (sb.verbose) begin
         string state, met;
         state = "decoder idle";
@@ -1159,9 +1288,9 @@ package bpb_gap_pkg;
         met = "";
         if (load_seen(ctx, write_at + 1)) met = ", load start met";
         $display(
-            "%s: %s, %0d ABORTED, last %0d after the write, slot free %0d to %0d after it (record and tlast at %0d)%s",
+            "%s: %s, %0d ABORTED, last %0d after the write, released %0d to %0d after record and tlast at %0d%s",
             where, state, cmd.aborted, cmd.aborted > 0 ? cmd.last_aborted_cycle - write_at : -1,
-            owned_at + 1, free_at, ref_at, met);
+            v.low(), v.high(), v.ref_cycle - write_at, met);
       end
     endfunction
 
@@ -1189,10 +1318,10 @@ package bpb_gap_pkg;
                s.runs, s.aborted, s.meetings, other);
       $display("  write to last ABORTED record: at most %0d cycles (write at %0d)%s",
                s.worst_record, s.worst_record_at, limit);
-      $display("  write to slot free: at most %0d to %0d cycles (write at %0d)", s.worst_free_low,
-               s.worst_free, s.worst_free_at);
-      $display("  record and tlast to slot free: at most %0d to %0d cycles (write at %0d, limit %0d)",
-               s.worst_wait_low, s.worst_wait, s.worst_wait_at, bpb_model::RELEASE_LAG);
+      $display("  write to slot release: at most %0d to %0d cycles (write at %0d)", s.worst_held_low,
+               s.worst_held, s.worst_held_at);
+      $display("  record and tlast to slot release: at most %0d to %0d cycles (write at %0d, limit %0d)",
+               s.worst_release_low, s.worst_release, s.worst_release_at, bpb_model::RELEASE_LAG);
       if (s.meetings == 0) sb.fail($sformatf("%s: no write met a load start", s.name));
     endfunction
 
@@ -1207,8 +1336,270 @@ package bpb_gap_pkg;
       return s;
     endfunction
 
+    // Queue shape: the aborted job of context 1 is accepted behind three jobs
+    // of context 6, which hold the lower slots, so it takes the highest one.
+    // Three more jobs of context 6 take the lower slots once the first three
+    // are released, and wait behind its passes.
+    function bpb_load_shape queue_shape(string name, bpb_cfg_t cfg);
+      bpb_load_shape s;
+      s = new(name, cfg);
+      s.job = bpb_job_item::coded(1, 60, 0, 8, 5, $urandom, 8.0, 1.5);
+      for (int i = 0; i < 3; i++) begin
+        s.ahead.push_back(bpb_job_item::coded(6, 20 + i, 0, 8, 0, $urandom, 8.0, 1.5));
+        s.behind.push_back(bpb_job_item::coded(6, 24 + i, 0, 8, 0, $urandom, 8.0, 1.5));
+      end
+
+      // The second and third jobs ahead are one beat long. They end MALFORMED
+      // behind the first without a pass, which saves two passes a run.
+      s.ahead[1].make_short(1);
+      s.ahead[2].make_short(1);
+      s.second_ctx = 6;
+      return s;
+    endfunction
+
+    // One run of the queue shape from reset. The first ABORT write is `at`
+    // cycles after the first beat of context 1's job, the second `gap` cycles
+    // after the first, and a BUSY read is aimed `aim` cycles after the
+    // aborted job's record and tlast. A schedule run without a write when
+    // `at` is negative.
+    task queue_run(bpb_load_shape s, longint at, longint gap, longint aim,
+                   output bpb_release_view v);
+      bit [31:0] value;
+      bit slot_read;
+      int index;
+      v = new();
+      reset_dut();
+      sink.stall_pct = 0;
+      apb.write(ctx_reg(s.job.ctx, `BPB_CTX_NU), {24'b0, s.cfg.nu});
+      apb.write(ctx_reg(s.job.ctx, `BPB_CTX_CFG), cfg_word(s.cfg));
+      apb.commit(s.job.ctx);
+      s.second_gap = gap;
+      s.job.job = null;
+      foreach (s.ahead[i]) s.ahead[i].job = null;
+      foreach (s.behind[i]) s.behind[i].job = null;
+      index = sb.model.abort_log.size();
+      probe_loads.delete();
+      probe_load_ctxs.delete();
+      probe_rises.delete();
+      probe_falls.delete();
+      slot_read = 0;
+      fork
+        begin
+          foreach (s.ahead[i]) send_all(s.ahead[i]);
+          send_all(s.job);
+          while (!slot_read) @(llr_vif.drv_cb);
+          foreach (s.behind[i]) send_all(s.behind[i]);
+        end
+        begin
+          int slot;
+          foreach (s.ahead[i]) wait_ended(s.ahead[i]);
+          wait_cycles(bpb_model::RELEASE_LAG + 2);
+
+          // The job of context 1 alone in flight, so its slot shows
+          apb.read(`BPB_REG_BUSY, value);
+          slot = -1;
+          for (int b = 0; b < NUM_SLOTS; b++) if (value[8+b]) slot = b;
+          if ($countones(value[11:8]) != 1 || !value[s.job.ctx])
+            sb.fail($sformatf("%s: BUSY reads %03h with only context %0d's job in flight", s.name,
+                              value[11:0], s.job.ctx));
+          else if (s.slot < 0) s.slot = slot;
+          else if (slot != s.slot)
+            sb.fail($sformatf("%s: context %0d's job took slot %0d, slot %0d before", s.name,
+                              s.job.ctx, slot, s.slot));
+          slot_read = 1;
+
+          if (at >= 0) begin
+            longint now;
+            @(apb_vif.drv_cb);
+            #1;
+            now = sb.cycle;
+            @(apb_vif.drv_cb);
+            abort_and_poll(s, index, s.job.job.accept_cycle + at - now - 1, aim, v);
+          end
+        end
+      join
+      drain_and_check();
+
+      expect_status(s.ahead[0], END_DECODED, $sformatf("%s, first job ahead", s.name));
+      for (int i = 1; i < s.ahead.size(); i++)
+      expect_status(s.ahead[i], END_MALFORMED, $sformatf("%s, short job ahead", s.name));
+      if (at < 0) begin
+        take_schedule(s);
+        return;
+      end
+      expect_status(s.job, END_ABORTED, $sformatf("%s, write at %0d", s.name, at));
+      foreach (s.behind[i])
+      expect_status(s.behind[i], END_ABORTED, $sformatf("%s, write at %0d, job behind", s.name, at));
+    endtask
+
+    // Figures of a queue run: both commands against the port deadline, the
+    // release bound of context 1's slot, and the records of context 6
+    // counted from the first write. A replay, whose read is aimed at the
+    // bound itself, only checks that no read after the bound shows the slot.
+    function void queue_judge(bpb_load_shape s, longint at, int index, bpb_release_view v,
+                              bit replay, output longint first_at, output longint last_at);
+      bpb_abort_cmd cmd[2];
+      string where;
+      where = $sformatf("%s, writes %0d and %0d cycles after the first beat", s.name, at,
+                        at + s.second_gap);
+      first_at = -1;
+      last_at  = -1;
+      if (index + 1 >= sb.model.abort_log.size()) begin
+        sb.fail($sformatf("%s: the two writes were not seen", where));
+        return;
+      end
+      foreach (cmd[i]) cmd[i] = sb.model.abort_log[index+i];
+      if (cmd[0].write_cycle - s.job.job.accept_cycle != at ||
+          cmd[1].write_cycle - cmd[0].write_cycle != s.second_gap)
+        sb.fail($sformatf(
+                "%s: writes landed %0d and %0d cycles after the first beat",
+                where,
+                cmd[0].write_cycle - s.job.job.accept_cycle,
+                cmd[1].write_cycle - s.job.job.accept_cycle
+                ));
+      foreach (s.behind[i]) begin
+        longint offset;
+        if (s.behind[i].job == null || !s.behind[i].job.ended) continue;
+        offset = s.behind[i].job.record_cycle - cmd[0].write_cycle;
+        if (first_at < 0 || offset < first_at) first_at = offset;
+        if (offset > last_at) last_at = offset;
+      end
+      if (replay) begin
+        if (v.ref_cycle < 0)
+          sb.fail($sformatf("%s, replay: record or tlast of context %0d not seen", where,
+                            s.job.ctx));
+        else if (v.last_owned > v.ref_cycle + bpb_model::RELEASE_LAG)
+          sb.fail($sformatf(
+                  "%s, replay: slot of context %0d owned at a read set up %0d cycles after its record and tlast (limit %0d)",
+                  where,
+                  s.job.ctx,
+                  v.low(),
+                  bpb_model::RELEASE_LAG
+                  ));
+        return;
+      end
+
+      s.runs++;
+      if (load_seen(s.job.ctx, cmd[0].write_cycle + 1)) s.meetings++;
+      if (cmd[0].aborted > 0) s.aborted++;
+      s.deadline_runs++;
+      foreach (cmd[i]) begin
+        check_deadline(s, where, cmd[i], decoding_at(cmd[i].write_cycle) == cmd[i].ctx);
+        if (cmd[i].last_aborted_cycle - cmd[i].write_cycle > s.worst_record) begin
+          s.worst_record = cmd[i].last_aborted_cycle - cmd[i].write_cycle;
+          s.worst_record_at = at;
+        end
+      end
+      judge_release(s, where, at, cmd[0].write_cycle, v);
+      if (sb.verbose)
+        $display(
+            "%s: records of context 6 %0d to %0d after the first, slot %0d released %0d to %0d after record and tlast at %0d",
+            where, first_at, last_at, s.slot, v.low(), v.high(), v.ref_cycle - cmd[0].write_cycle);
+    endfunction
+
+    // Writes swept over one pass period of the queue shape, the second write
+    // 72 cycles after the first. The points with the highest figure are run
+    // again with a read aimed at the bound itself, and the best of them with
+    // the second write moved.
+    task queue_sweep(bpb_load_shape s);
+      bpb_release_view v;
+      longint behind_end, period, top, first_at, last_at, best, best_first, best_last;
+      int p, index;
+      queue_run(s, -1, 0, 0, v);
+      if (s.slot != NUM_SLOTS - 1)
+        sb.fail($sformatf("%s: context %0d's job took slot %0d, the shape needs slot %0d", s.name,
+                          s.job.ctx, s.slot, NUM_SLOTS - 1));
+      behind_end = s.behind[$].job.tlast_cycle - s.job.job.accept_cycle;
+      p = -1;
+      foreach (s.loads[i])
+      if (p < 0 && s.decoding[i] == s.job.ctx && s.loads[i] > behind_end + 8 &&
+          i + 1 < s.loads.size() && s.decoding[i+1] == s.job.ctx)
+        p = i;
+      if (p < 0) begin
+        sb.fail($sformatf("%s: no pass of context %0d loads after the jobs behind it", s.name,
+                          s.job.ctx));
+        return;
+      end
+      period = s.loads[p+1] - s.loads[p];
+      if (s.rises[p+1] - s.rises[p] > period) period = s.rises[p+1] - s.rises[p];
+
+      for (longint at = s.loads[p] - 4; at <= s.loads[p] + period + 4; at++) begin
+        index = sb.model.abort_log.size();
+        queue_run(s, at, 72, bpb_model::RELEASE_LAG + 1, v);
+        queue_judge(s, at, index, v, 0, first_at, last_at);
+      end
+
+      // Replays of the highest points, a read set up at the bound
+      top = s.worst_release;
+      best = -1;
+      foreach (s.point_at[i]) begin
+        longint at, ref_at;
+        if (s.point_release[i] != top || s.replays >= 4) continue;
+        at = s.point_at[i];
+        s.replays++;
+        index = sb.model.abort_log.size();
+        queue_run(s, at, 72, bpb_model::RELEASE_LAG, v);
+        queue_judge(s, at, index, v, 1, first_at, last_at);
+        ref_at = v.ref_cycle - sb.model.abort_log[index].write_cycle;
+        if (ref_at != s.point_ref[i])
+          sb.fail($sformatf("%s, replay of the write at %0d: record and tlast %0d cycles after the write, %0d before",
+                            s.name, at, ref_at, s.point_ref[i]));
+        if (!v.aimed) begin
+          sb.fail($sformatf("%s, replay of the write at %0d: no read set up %0d cycles after the record and tlast",
+                            s.name, at, bpb_model::RELEASE_LAG));
+          continue;
+        end
+        if (sb.verbose)
+          $display("%s, replay of the write at %0d: slot %s at the read set up %0d cycles after the record and tlast (%0d after the write)",
+                   s.name, at, v.aimed_owned ? "owned" : "free", bpb_model::RELEASE_LAG, ref_at);
+        if (!v.aimed_owned) continue;
+        s.reached++;
+        if (best < 0) begin
+          best = at;
+          best_first = first_at;
+          best_last = last_at;
+        end
+      end
+      if (best < 0) begin
+        sb.fail($sformatf(
+                "%s: no write kept the slot owned up to a read set up %0d cycles after the record and tlast",
+                s.name,
+                bpb_model::RELEASE_LAG
+                ));
+        return;
+      end
+      s.best_at = best;
+      s.best_first = best_first;
+      s.best_last = best_last;
+
+      // Second write moved around the best point
+      for (longint gap = 68; gap <= 76; gap++) begin
+        if (gap == 72) continue;
+        index = sb.model.abort_log.size();
+        queue_run(s, best, gap, bpb_model::RELEASE_LAG + 1, v);
+        queue_judge(s, best, index, v, 0, first_at, last_at);
+        s.gap_release[gap] = v.high();
+      end
+    endtask
+
+    function void report_queue(bpb_load_shape s);
+      string gaps;
+      report_load(s);
+      if (s.best_at < 0) return;
+      gaps = "";
+      foreach (s.gap_release[gap]) gaps = {gaps, $sformatf(" %0d:%0d", gap, s.gap_release[gap])};
+      $display(
+          "  context %0d's job in slot %0d, %0d of %0d replays owned at the read set up %0d cycles after record and tlast",
+          s.job.ctx, s.slot, s.reached, s.replays, bpb_model::RELEASE_LAG);
+      $display(
+          "  write at %0d: context 6 records %0d to %0d cycles after it, slot released exactly %0d cycles after record and tlast",
+          s.best_at, s.best_first, s.best_last, bpb_model::RELEASE_LAG);
+      $display("  second write moved, cycles after the first and the upper end of the release figure:%s",
+               gaps);
+    endfunction
+
     task test_abort_load();
-      bpb_load_shape shapes[$], s;
+      bpb_load_shape shapes[$], s, queue;
       bpb_cfg_t search8, cfg;
       bpb_job_item meeting;
       longint meet, period, first_cycle;
@@ -1329,7 +1720,13 @@ package bpb_gap_pkg;
       s.add_spread(s.rises[s.pass_interval(2)], s.rises[s.pass_interval(3)], 6);
       foreach (s.points[i]) load_run(s, s.points[i]);
 
+      // Aborted job in the highest slot, whose release waits behind the
+      // three lower slots
+      queue = queue_shape("slot 3 behind three releases", search8);
+      queue_sweep(queue);
+
       foreach (shapes[i]) report_load(shapes[i]);
+      report_queue(queue);
       if (shapes[1].meetings < 2) sb.fail("the sweep did not meet both load starts of its period");
       $display("abort_load: %0d cycles", sb.cycle - first_cycle);
     endtask
