@@ -239,7 +239,9 @@ clear mark, and it invalidates the store slot of every job it ends (see
 below).
 
 Every slot is freed once its record has left, its ``tlast`` has passed and any
-dropped load that still reads its job buffer has finished. It is released in
+dropped load that still reads its job buffer has finished. A pass load is
+dropped when an abort ends its job, or when a stop-at-first job ends at an
+accepted pass while its next pass is still being loaded. It is released in
 the cycle after the record's handshake, in the second cycle after the handshake
 of the ``tlast`` beat or in the second cycle after the last cycle of the
 dropped load, whichever is latest, and it is free from the cycle after its
