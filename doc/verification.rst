@@ -77,10 +77,9 @@ sides of the bound, the points with the highest figure are run again with a
 read set up 76 cycles after the record, and the test fails unless one of them
 still shows the slot owned there. The second write is then moved from 68 to
 76 cycles after the first. The sequencer's bound checker reports 76 cycles as
-the longest release wait of the run, which takes about two minutes. With
-stop-at-first search a job simply ends at its
-first accepted pass, and the specification names ABORT as the only cause of a
-dropped load, so no shape drops a load by an early stop.
+the longest release wait of the run, which takes about two minutes. No shape
+drops a load by an early stop, where a stop-at-first job ends at an accepted
+pass while its next pass is still being loaded, so that case is not tested.
 
 ``retarget_loss`` sends the same seeded jobs three times with a reset between:
 with no command for context 0, with a retarget of context 0 (a commit of a new
