@@ -437,18 +437,27 @@ gave:
 =====================  ==================================================
 Figure                 Value
 =====================  ==================================================
-Cells                  356,355
-Registers              45,978
+Cells                  356,520
+Registers              45,950
 Area                   6.05 mm² (standard cells and the four SRAM macros)
-Worst setup slack      −0.01 ns, ``u_peak.x1_c1_reg`` to
-                       ``u_peak.prod_ri_reg`` (a C1 × C2 partial product
-                       of the coarse offset)
-Total negative slack   −0.01 ns
+Worst setup slack      −0.59 ns, ``paddr`` to ``u_regs.counter_reg`` (the
+                       counter clear of a CMD write)
+Total negative slack   −16.40 ns
 =====================  ==================================================
 
-This path has no margin left. Synthesis sizes the operators by its own
-estimate of the time to spare, so a change anywhere in the block can move the
-partial products of ``bss_peak`` by about 0.2 ns either way.
+The coarse offset in ``bss_peak`` splits each C1 part into a signed high half
+and an unsigned low half of 9 bits. Each product register holds the two
+products of one half, and the halves are joined in the sum a cycle later.
+Timed on this netlist, the products have 1.90 ns to spare and the sums
+5.27 ns.
+
+All 34 failing paths run from ``paddr`` to counter bits of ``bss_regs``. The
+clear of a CMD write is decoded from ``paddr``, which arrives at 30 % of the
+period, and synthesis drives the counters from it through a chain of 12
+inverters, which it expects placement to replace by a tree. The layout
+estimate counts that tree and gives the path 1.25 ns to spare. Synthesis
+spends the time that its estimate shows as spare on area, so a change in one
+unit can move the worst path to another.
 
 Synthesis holds 160 register bits at a constant. They are kept on purpose:
 the low bits of the CORDIC angle registers, fixed by the angle table whatever

@@ -68,6 +68,12 @@ module bss_peak (
   localparam TE_LO_W = E_LO_W + THRESH_W;
   localparam TE_HI_W = E_HI_W + THRESH_W;
 
+  // P in two halves of C1
+  localparam C1_LOW_W = 9;
+  localparam C1_HIGH_W = PART_W - C1_LOW_W;
+  localparam LOW_SUM_W = PART_W + C1_LOW_W + 1;
+  localparam HIGH_SUM_W = PART_W + C1_HIGH_W + 1;
+
   // Search configuration carried with a lag: enable, mask, W, then the
   // snapshot fields Lmax, advance, T_sss, T_dmrs and generation
   localparam SNAP_W = LMAX_W + ADVANCE_W + 2 * THRESH_W + GEN_W;
@@ -496,12 +502,20 @@ module bss_peak (
   wire signed [PART_W-1:0] x1_re2 = x1_c2_reg[PART_W-1:0];
   wire signed [PART_W-1:0] x1_im2 = x1_c2_reg[CPLX_W-1:PART_W];
 
-  // Products, then their sums a cycle later
+  // Products of the C1 halves, joined a cycle later
+  // We split each part of C1 into a signed high half and an unsigned low half,
+  // and each register adds the two products of one half. That keeps the carry
+  // chains of this cycle and the next near 30 bits, which the slow corner needs.
+  wire signed [C1_LOW_W:0] x1_re1_low = {1'b0, x1_re1[C1_LOW_W-1:0]};
+  wire signed [C1_LOW_W:0] x1_im1_low = {1'b0, x1_im1[C1_LOW_W-1:0]};
+  wire signed [C1_HIGH_W-1:0] x1_re1_high = x1_re1[PART_W-1:C1_LOW_W];
+  wire signed [C1_HIGH_W-1:0] x1_im1_high = x1_im1[PART_W-1:C1_LOW_W];
+
   reg x2_valid_reg;
-  reg signed [PROD_W-1:0] prod_rr_reg;
-  reg signed [PROD_W-1:0] prod_ii_reg;
-  reg signed [PROD_W-1:0] prod_ir_reg;
-  reg signed [PROD_W-1:0] prod_ri_reg;
+  reg signed [LOW_SUM_W-1:0] re_low_reg;
+  reg signed [HIGH_SUM_W-1:0] re_high_reg;
+  reg signed [LOW_SUM_W-1:0] im_low_reg;
+  reg signed [HIGH_SUM_W-1:0] im_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -509,18 +523,22 @@ module bss_peak (
     end else begin
       x2_valid_reg <= x1_valid_reg;
     end
-    prod_rr_reg <= x1_re2 * x1_re1;
-    prod_ii_reg <= x1_im2 * x1_im1;
-    prod_ir_reg <= x1_im2 * x1_re1;
-    prod_ri_reg <= x1_re2 * x1_im1;
+    re_low_reg  <= x1_re2 * x1_re1_low + x1_im2 * x1_im1_low;
+    re_high_reg <= x1_re2 * x1_re1_high + x1_im2 * x1_im1_high;
+    im_low_reg  <= x1_im2 * x1_re1_low - x1_re2 * x1_im1_low;
+    im_high_reg <= x1_im2 * x1_re1_high - x1_re2 * x1_im1_high;
   end
 
-  wire signed [IN_W-1:0] rr_wide = {{(IN_W - PROD_W) {prod_rr_reg[PROD_W-1]}}, prod_rr_reg};
-  wire signed [IN_W-1:0] ii_wide = {{(IN_W - PROD_W) {prod_ii_reg[PROD_W-1]}}, prod_ii_reg};
-  wire signed [IN_W-1:0] ir_wide = {{(IN_W - PROD_W) {prod_ir_reg[PROD_W-1]}}, prod_ir_reg};
-  wire signed [IN_W-1:0] ri_wide = {{(IN_W - PROD_W) {prod_ri_reg[PROD_W-1]}}, prod_ri_reg};
-  wire signed [IN_W-1:0] product_re = rr_wide + ii_wide;
-  wire signed [IN_W-1:0] product_im = ir_wide - ri_wide;
+  wire signed [IN_W-1:0] re_low_wide = {{(IN_W - LOW_SUM_W) {re_low_reg[LOW_SUM_W-1]}}, re_low_reg};
+  wire signed [IN_W-1:0] im_low_wide = {{(IN_W - LOW_SUM_W) {im_low_reg[LOW_SUM_W-1]}}, im_low_reg};
+  wire signed [IN_W-1:0] re_high_wide = {
+    {(IN_W - HIGH_SUM_W - C1_LOW_W) {re_high_reg[HIGH_SUM_W-1]}}, re_high_reg, {C1_LOW_W{1'b0}}
+  };
+  wire signed [IN_W-1:0] im_high_wide = {
+    {(IN_W - HIGH_SUM_W - C1_LOW_W) {im_high_reg[HIGH_SUM_W-1]}}, im_high_reg, {C1_LOW_W{1'b0}}
+  };
+  wire signed [IN_W-1:0] product_re = re_high_wide + re_low_wide;
+  wire signed [IN_W-1:0] product_im = im_high_wide + im_low_wide;
 
   reg cordic_valid_reg;
   reg [IN_W-1:0] cordic_x_reg;
