@@ -126,6 +126,10 @@ that fails today without failing CI (it is empty at present).
   into the 40 % of the period that the port delays leave to such a path.
 - `make bler-quick` has not been shown to run under three minutes, so CI does
   not run it.
+- No test drops a pass load by an early stop, where a stop-at-first job ends
+  at an accepted pass while its next pass is still being loaded. The slot
+  release bound of 76 cycles covers that drop by the same timing as a load
+  dropped by an abort, which `abort_load` reaches, but it is derived, not run.
 - All-zero LLRs decode as DECODED, because the all-zero word passes CRC-24C
   with a zero start. This follows the specification, but a blanked SSB then
   yields a plausible MIB.
@@ -267,7 +271,8 @@ RTL, at a peak of about 12 GB.
 - After an abort, the occasion slot and the CCE buffer stay owned while the
   front end finishes a buffer read that it had started, up to 320 cycles
   after the CMD write (289 cycles measured for an AL 16 job, test
-  `abort_slot`). A first version of that test expected the slot free as soon
+  `abort_slot`, and 286 at worst in `abort_release`, which aborts while
+  another context's jobs decode on either core). A first version of that test expected the slot free as soon
   as the ABORTED record had left, and failed. The design holds the slot so
   that no new occasion can reuse it while a job of the old one is still in
   the front end, so the specification was changed to state the bound.
@@ -275,6 +280,12 @@ RTL, at a peak of about 12 GB.
   PDK's KLayout DRC and LVS have not been run on the merged GDS. Static IR
   drop is not analysed. The routed netlist is proved equal to the RTL but not
   simulated, and no simulation uses layout delays.
+- The formal proof of bpd_post takes every issued job as answered by a
+  result, so it does not cover a core that drops a cancelled job, which the
+  bpd_post unit test and the top-level abort tests do. The top-level
+  testbench keeps a job that a core drops in its list of the jobs in the
+  cores until the next reset, so its count of the cores busy at an abort can
+  include a core that has dropped its job.
 - Hold repair adds 38,054 cells. The inputs have a minimum delay of 0 ns
   against a clock insertion delay of about 2.3 ns at the fast corner, so a
   third of these cells sit on the paths from `rst_n` and the other inputs,
