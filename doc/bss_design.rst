@@ -407,7 +407,12 @@ last FLUSHED record 45 cycles after the CMD write in the unit test.
 
 ``bss_regs`` answers every access without wait states and holds ``pready``
 low in reset, where the access decode is gated off. A commit's active copy
-and generation are visible from the cycle after the write.
+and generation are visible from the cycle after the write. A counter clear is
+registered and applied at the end of the cycle after the CMD write, so the
+APB inputs never reach the 352 counter bits within one cycle. Each counter
+then loads the sum of its events in the write cycle and the cycle after. APB
+puts a setup phase between two access phases, so no read falls in that cycle
+and every read returns the value that an immediate clear would give.
 
 Budgets
 -------
@@ -437,27 +442,26 @@ gave:
 =====================  ==================================================
 Figure                 Value
 =====================  ==================================================
-Cells                  356,520
-Registers              45,950
-Area                   6.05 mm² (standard cells and the four SRAM macros)
-Worst setup slack      −0.59 ns, ``paddr`` to ``u_regs.counter_reg`` (the
-                       counter clear of a CMD write)
-Total negative slack   −16.40 ns
+Cells                  357,032
+Registers              45,961
+Area                   6.06 mm² (standard cells and the four SRAM macros)
+Worst setup slack      −0.03 ns, ``u_fft.state_reg`` to
+                       ``u_fft.u_read.count_base_reg[31]``
+Total negative slack   −0.03 ns
 =====================  ==================================================
 
 The coarse offset in ``bss_peak`` splits each C1 part into a signed high half
 and an unsigned low half of 9 bits. Each product register holds the two
 products of one half, and the halves are joined in the sum a cycle later.
-Timed on this netlist, the products have 1.90 ns to spare and the sums
-5.27 ns.
+Neither the products nor the sums are among the 20 worst endpoints of this
+netlist, so both have more than 1.0 ns to spare.
 
-All 34 failing paths run from ``paddr`` to counter bits of ``bss_regs``. The
-clear of a CMD write is decoded from ``paddr``, which arrives at 30 % of the
-period, and synthesis drives the counters from it through a chain of 12
-inverters, which it expects placement to replace by a tree. The layout
-estimate counts that tree and gives the path 1.25 ns to spare. Synthesis
-spends the time that its estimate shows as spare on area, so a change in one
-unit can move the worst path to another.
+The only failing path is the carry chain of the 32-bit base count in the
+FFT read unit, built as a ripple chain after the state decode. The layout
+estimate gives it 0.94 ns to spare. The APB inputs arrive at 30 % of the
+period and reach no counter of ``bss_regs``, because the counter clear is
+taken from a register. Synthesis spends the time that its estimate shows as
+spare on area, so a change in one unit can move the worst path to another.
 
 Synthesis holds 160 register bits at a constant. They are kept on purpose:
 the low bits of the CORDIC angle registers, fixed by the angle table whatever

@@ -297,15 +297,36 @@ module bss_regs (
   assign count_event[CNT_RATE_ERR] = ev_rate_err;
   assign count_event[CNT_SEGMENTS] = ev_segment;
 
-  // Counters, a clear keeps the increment of its own cycle
+  // Delayed counter clear
+  //
+  // We apply a clear at the end of the cycle after the CMD write to keep the
+  // APB inputs off the counters, which are too wide to be loaded from them in
+  // one cycle. The counters then restart from the events of the write cycle
+  // and of the cycle after it. No access phase can fall in that cycle, so a
+  // read sees the same value as with an immediate clear.
+  reg clear_pending_reg;
+  reg [NUM_COUNTERS-1:0] clear_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_pending_reg <= 1'b0;
+      clear_event_reg   <= {NUM_COUNTERS{1'b0}};
+    end else begin
+      clear_pending_reg <= cmd_clear;
+      clear_event_reg   <= count_event;
+    end
+  end
+
+  // Counters
   reg [CNT_W-1:0] counter_reg[0:NUM_COUNTERS-1];
 
   always @(posedge clk) begin
     for (index = 0; index < NUM_COUNTERS; index = index + 1) begin
       if (!rst_n) begin
         counter_reg[index] <= {CNT_W{1'b0}};
-      end else if (cmd_clear) begin
-        counter_reg[index] <= {{(CNT_W - 1) {1'b0}}, count_event[index]};
+      end else if (clear_pending_reg) begin
+        counter_reg[index] <= {{(CNT_W - 1) {1'b0}}, clear_event_reg[index]} +
+            {{(CNT_W - 1) {1'b0}}, count_event[index]};
       end else if (count_event[index]) begin
         counter_reg[index] <= counter_reg[index] + 1'b1;
       end
