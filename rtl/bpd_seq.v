@@ -148,7 +148,7 @@ module bpd_seq (
   reg     [      SLOTS-1:0] cancel_search;
   reg     [      OCC_W-1:0] head_slot;
   reg     [      OCC_W-1:0] info_slot;
-  reg     [    DROPS_W-1:0] core_drops                            [0:SLOTS-1];
+  wire    [    DROPS_W-1:0] core_drops                            [0:SLOTS-1];
 
   wire    [      SLOTS-1:0] aborted_now = aborted_reg | abort_hit;
 
@@ -164,16 +164,20 @@ module bpd_seq (
   end
 
   // Cancelled jobs that the cores drop without a result
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      core_drops[s] = {DROPS_W{1'b0}};
-      for (j = 0; j < CORES; j = j + 1) begin
-        if (core_drop[j] && (core_drop_slot_flat[j*OCC_W+:OCC_W] == s[OCC_W-1:0])) begin
-          core_drops[s] = core_drops[s] + 1'b1;
+  function [DROPS_W-1:0] drops_of;
+    input [CORES-1:0] drop;
+    input [CORES*OCC_W-1:0] drop_slot_flat;
+    input [OCC_W-1:0] slot;
+    integer core;
+    begin
+      drops_of = {DROPS_W{1'b0}};
+      for (core = 0; core < CORES; core = core + 1) begin
+        if (drop[core] && (drop_slot_flat[core*OCC_W+:OCC_W] == slot)) begin
+          drops_of = drops_of + 1'b1;
         end
       end
     end
-  end
+  endfunction
 
   // Issue order
   always @(*) begin
@@ -420,6 +424,15 @@ module bpd_seq (
   end
 
   genvar g;
+
+  // Continuous, so the count is known from time zero even when no core ever
+  // drops, where an always block would wait for an input event and stay unknown
+  // in a four-state simulation
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_core_drops
+      assign core_drops[g] = drops_of(core_drop, core_drop_slot_flat, g[OCC_W-1:0]);
+    end
+  endgenerate
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_live
       assign live_skipped_flat[g*PAIR_W+:PAIR_W] = skipped_reg[g];
