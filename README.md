@@ -162,10 +162,13 @@ every accepted occasion ends in exactly one occasion record. It shares no port
 or register with the PBCH decoder, and instantiates the PBCH decoder's Gold
 generator and 16-to-L sorter unchanged.
 
-This is release 1.0 (the VERSION register reads 0x0001_0000). Every feature
-of its specification is in, one whole instance is laid out and timed at both
-corners, its netlists are proved equal to the RTL, and no data corruption or
-hang is known. The open points are listed under known issues below.
+This is release 1.0 (the VERSION register reads 0x0001_0000) with one fix
+since: an aborted occasion's slot is freed within the specification's bound
+also when the aborted context's job waits behind another context's decode.
+Every feature of its specification is in, one whole instance of the fixed
+RTL is laid out and timed at both corners, its netlists are proved equal to
+the RTL, and no data corruption or hang is known. The open points are listed
+under known issues below.
 
 ```
               APB4                                               irq
@@ -235,11 +238,11 @@ through [sw/bpd_regs.h](sw/bpd_regs.h).
 | Delay of the other contexts' records by aborts and retargets, against the same traffic without them | at most one blind decode | 0 cycles, against 1,389 cycles of one blind decode at the ports | `make test` (top-level tests `abort_stall`, `retarget_stall`) |
 | Missed detection, L = 8, A = 40, QPSK over AWGN, Es/N0 at 10 % against a floating-point CA-SCL model, 2,000 blocks per point, 0.25 dB grid, soft bits at an rms of 6 steps | within 0.25 dB | AL 1 (shortened): 2.14 dB against 2.12 dB, +0.02 dB. AL 4 (punctured): −5.27 dB against −5.29 dB, +0.02 dB. AL 16 (repeated): −11.17 dB against −11.27 dB, +0.11 dB. Run on the RTL, every result equal to the bit-exact model | `make bpd-md` |
 | False detection, noise-only occasions, four RNTIs, L = 8 | at most 1 in 100,000 blind decodes | 0 in 100,004, run on the RTL | `make bpd-fd` |
-| Synthesis of `bpd_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 852,287 cells, 131,510 registers, 14.25 mm², worst setup slack +0.59 ns (`psel` through the context read multiplexer into `prdata`), +0.04 ns by the layout estimate | `make synth-bpd` |
-| Layout of one whole instance, IHP SG13G2, 61.44 MHz: die and core area, utilization, cells | none given | die 26.28 mm² (5.13 × 5.13 mm), core 25.90 mm², utilization 59.4 %, 975,683 standard cells and 6 SRAM macros | `make pnr-bpd` |
-| Layout, worst setup and hold slack at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners | no negative slack | slow corner setup +0.42 ns (`pstrb[0]` into a context's commit error flag) and hold +0.16 ns, fast corner setup +3.85 ns and hold +0.02 ns | `make pnr-bpd` |
-| Layout, unrouted nets, router DRC and antenna violations | none | 0 of 948,540 signal nets unrouted, 0 DRC violations, 0 antenna violations | `make pnr-bpd` |
-| Hold repair in the routed netlist | none given | 38,054 cells (36,169 delay cells and 1,885 buffers), about 0.60 mm², against about 54,000 delay cells in the PBCH layout | `make pnr-bpd` |
+| Synthesis of `bpd_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 851,257 cells, 131,518 registers, 14.24 mm², worst setup slack +0.66 ns (`pwrite` through the read decode into `prdata`), +0.80 ns by the layout estimate | `make synth-bpd` |
+| Layout of one whole instance, IHP SG13G2, 61.44 MHz: die and core area, utilization, cells | none given | die 26.27 mm² (5.13 × 5.13 mm), core 25.90 mm², utilization 59.1 %, 971,758 standard cells and 6 SRAM macros | `make pnr-bpd` |
+| Layout, worst setup and hold slack at the slow (1.08 V, 125 °C) and fast (1.32 V, −40 °C) corners | no negative slack | slow corner setup +0.43 ns (`rst_n` into a word of a context's active configuration) and hold +0.17 ns, fast corner setup +3.89 ns and hold +0.02 ns | `make pnr-bpd` |
+| Layout, unrouted nets, router DRC and antenna violations | none | 0 of 944,337 signal nets unrouted, 0 DRC violations, 0 antenna violations | `make pnr-bpd` |
+| Hold repair in the routed netlist | none given | 31,876 cells (29,321 delay cells and 2,555 buffers, counted by the instance names that hold repair gives), against about 54,000 delay cells in the PBCH layout | `make pnr-bpd` |
 | RTL line and branch coverage of the `bpd_` files, and the test plan's cover points | 90 %, and every bin hit or waived with a reason | 100 % of 454 line points (6 excluded) and of 582 branch points (1 excluded), 150 of 150 bins hit (24 impossible cross cells waived) | `make coverage` |
 | Formal proofs of bpd_post, bpd_ingest with bpd_seq, and the control of bpd_core | pass, a bounded proof with its depth | 8 of 8 tasks pass: 5 proved by induction, 1 bounded to depth 14, 2 covers that reach the events of the proofs | `make formal` |
 | Mutants | every one killed, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived | `make mutants` |
@@ -251,14 +254,18 @@ measured again on the released RTL, after its constant register bits were
 removed, and came out the same.
 
 The layout figures are from one run of `make pnr-bpd` on the whole instance
-(not at reduced sizes or unit by unit) from the committed RTL, timed with the
-parasitics extracted from the routed design. It took 49 minutes on five cores
-after 6 minutes of synthesis, with a peak of 9.2 GB. An earlier run of the
-same flow on the RTL before the constant register bits were removed passed
-too (slow corner setup +0.17 ns, fast corner hold +0.05 ns). The equivalence
-proof of the routed netlist took 1 minute for the routed against the
-synthesized netlist and 9 minutes for the synthesized netlist against the
-RTL, at a peak of about 12 GB.
+(not at reduced sizes or unit by unit), timed with the parasitics extracted
+from the routed design, on the RTL with the mend that frees an aborted
+occasion's slot within its bound. The flow took 18.5 minutes on five cores
+after about a minute of synthesis, with a peak of 8.4 GB, while other jobs
+shared the machine. After that run bpd_seq changed only in how its count of
+core drops is written (the same logic), and the equivalence proofs compare
+the synthesized and routed netlists with the RTL as committed. Two earlier
+runs of the same flow, on the release RTL and before its constant register
+bits were removed, passed too (slow corner setup +0.42 ns and +0.17 ns, fast
+corner hold +0.02 ns and +0.05 ns). The equivalence proof of the routed
+netlist took 77 seconds for the routed against the synthesized netlist and
+13 minutes for the synthesized netlist against the RTL.
 
 ### Known issues
 
@@ -286,18 +293,20 @@ RTL, at a peak of about 12 GB.
   testbench keeps a job that a core drops in its list of the jobs in the
   cores until the next reset, so its count of the cores busy at an abort can
   include a core that has dropped its job.
-- Hold repair adds 38,054 cells. The inputs have a minimum delay of 0 ns
-  against a clock insertion delay of about 2.3 ns at the fast corner, so a
-  third of these cells sit on the paths from `rst_n` and the other inputs,
-  and the worst setup path at the slow corner (+0.42 ns) runs through them.
-  Sampled delay cells on register paths kept 0.4 to 0.9 ns more hold slack
-  than needed, for a reason not found. The clock tree's buffer distance of
+- Hold repair adds 31,876 cells. The inputs have a minimum delay of 0 ns
+  against the clock insertion delay, and the worst setup path at the slow
+  corner (+0.43 ns) runs from `rst_n` through such cells. In the layout of
+  the release, whose clock insertion delay was about 2.3 ns at the fast
+  corner, a third of these cells sat on the paths from `rst_n` and the other
+  inputs, and sampled delay cells on register paths kept 0.4 to 0.9 ns more
+  hold slack than needed, for a reason not found. The present layout was
+  not analysed that far. The clock tree's buffer distance of
   200 µm made a deeper tree than without it (69 levels against 21, 4.9 ns of
   insertion delay against 2.9 ns, when only the tree step was rerun), and the
   whole layout has not been run without it.
-- The margin of synthesis is small at the slow corner (+0.59 ns, +0.04 ns by
+- The margin of synthesis is small at the slow corner (+0.66 ns, +0.80 ns by
   the layout estimate), against +2.65 ns for the PBCH decoder. The layout
-  closes with +0.42 ns. Eleven register bits stay constant, each with its
+  closes with +0.43 ns. Eleven register bits stay constant, each with its
   reason in the design description.
 - The equivalence proofs treat the three unknown values that the checker's
   reading of the RTL finds (a constant, an index, and the head-entry read of
@@ -510,12 +519,14 @@ The tools and their versions, and which tool runs each step, are in
 from PyPI. Tests that fail today without failing CI are listed in
 `dv/known_issues.txt` (it is empty at present).
 
-`.ci/run` from a clean clone with an empty HOME ended `269 passed, 0 failed`
-in 27.2 minutes pinned to six cores of the build machine, for the three blocks
-together, while a second run of the same tree used the other two cores.
-Coverage of the two released blocks sets that time (27 minutes), with the
-mutants of all three blocks at 26 minutes and the formal proofs at 18. Pinned to the
-other two cores at the same time, the same tree ended `269 passed, 0 failed`
-in 76.8 minutes, against 98.3 minutes for the two released blocks alone
-before the mutant builds moved to -O0 through a compiler cache. The 91
-mutants ended after 65 minutes there, and coverage set the end.
+`.ci/run` from a clean clone with an empty HOME ended `273 passed, 0 failed`
+in 18.2 minutes on the eight cores of the build machine, for the three blocks
+together, while equivalence proofs of the PDCCH layout ran beside it.
+Coverage of the two released blocks set that time, with the 91 mutants of
+all three blocks done after 17.0 minutes and the formal proofs after 13.7.
+On two cores, an earlier tree of the three blocks (before the tests
+`abort_release`, `abort_load`, `flush_grid` and `reset_apb` and the SSB
+checkers at the top level) ended `269 passed, 0 failed` in 76.8 minutes,
+against 98.3 minutes for the two released blocks alone before the mutant
+builds moved to -O0 through a compiler cache. The present tree has not been
+run on two cores.
