@@ -279,8 +279,9 @@ netlist took 77 seconds for the routed against the synthesized netlist and
   front end finishes a buffer read that it had started, up to 320 cycles
   after the CMD write (289 cycles measured for an AL 16 job, test
   `abort_slot`, and 286 at worst in `abort_release`, which aborts while
-  another context's jobs decode on either core). A first version of that test expected the slot free as soon
-  as the ABORTED record had left, and failed. The design holds the slot so
+  another context's jobs decode on either core). A first version of
+  `abort_slot` expected the slot free as soon as the ABORTED record had
+  left, and failed. The design holds the slot so
   that no new occasion can reuse it while a job of the old one is still in
   the front end, so the specification was changed to state the bound.
 - The router's check is the only design-rule check of the layout, because the
@@ -295,7 +296,7 @@ netlist took 77 seconds for the routed against the synthesized netlist and
   include a core that has dropped its job.
 - Hold repair adds 31,876 cells. The inputs have a minimum delay of 0 ns
   against the clock insertion delay, and the worst setup path at the slow
-  corner (+0.43 ns) runs from `rst_n` through such cells. In the layout of
+  corner (+0.43 ns) starts at `rst_n`. In the layout of
   the release, whose clock insertion delay was about 2.3 ns at the fast
   corner, a third of these cells sat on the paths from `rst_n` and the other
   inputs, and sampled delay cells on register paths kept 0.4 to 0.9 ns more
