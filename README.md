@@ -525,9 +525,10 @@ in 18.2 minutes on the eight cores of the build machine, for the three blocks
 together, while equivalence proofs of the PDCCH layout ran beside it.
 Coverage of the two released blocks set that time, with the 91 mutants of
 all three blocks done after 17.0 minutes and the formal proofs after 13.7.
-On two cores, an earlier tree of the three blocks (before the tests
-`abort_release`, `abort_load`, `flush_grid` and `reset_apb` and the SSB
-checkers at the top level) ended `269 passed, 0 failed` in 76.8 minutes,
-against 98.3 minutes for the two released blocks alone before the mutant
-builds moved to -O0 through a compiler cache. The present tree has not been
-run on two cores.
+Pinned to two cores of the same machine, with little else running after its
+first 12 minutes, the same tree ended `273 passed, 0 failed` in 53.8 minutes,
+with the mutants done after 43.5 minutes and the formal proofs after 38.4, so
+coverage set the end there too. An earlier tree took 76.8 minutes on two
+cores while a second CI run used the other six, against 98.3 minutes for the
+two released blocks alone before the mutant builds moved to -O0 through a
+compiler cache.
