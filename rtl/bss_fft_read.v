@@ -195,31 +195,38 @@ module bss_fft_read #(
   // A load only selects between two registered distances. Both are built
   // every cycle, one from the word just loaded and one carried on, so the
   // late load signal never reaches an adder.
-  reg                   count_low_q_reg;
-  reg  [           1:0] ring_low_q_reg;
-  reg  [     IDX_W-1:0] count_base_reg;
-  reg  [     IDX_W-1:0] ring_base_reg;
-  reg                   loaded_reg;
-  reg  [     IDX_W-1:0] age_new_reg;
-  reg  [     IDX_W-1:0] age_kept_reg;
-  reg  [     IDX_W-1:0] ahead_new_reg;
-  reg  [     IDX_W-1:0] ahead_kept_reg;
+  reg              count_low_q_reg;
+  reg  [      1:0] ring_low_q_reg;
+  reg  [IDX_W-1:0] count_base_reg;
+  reg  [IDX_W-1:0] ring_base_reg;
+  reg              loaded_reg;
+  reg  [IDX_W-1:0] age_new_reg;
+  reg  [IDX_W-1:0] age_kept_reg;
+  reg  [IDX_W-1:0] ahead_new_reg;
+  reg  [IDX_W-1:0] ahead_kept_reg;
+  reg              base_from_job_reg;
 
-  wire                  count_step = sample_count[0] ^ count_low_q_reg;
-  wire [           1:0] ring_step = ring_count[1:0] - ring_low_q_reg;
-  wire [     IDX_W-1:0] count_step_ext = {{(IDX_W - 1) {1'b0}}, count_step};
-  wire [     IDX_W-1:0] ring_step_ext = {{(IDX_W - 2) {1'b0}}, ring_step};
-  wire [     IDX_W-1:0] window_base = start ? job_wstart : wstart_reg;
-  wire [     IDX_W-1:0] lo_less = ~{{(IDX_W - OFFSET_W) {1'b0}}, lo_reg};
-  wire [     IDX_W-1:0] hi_less = ~{{(IDX_W - OFFSET_W) {1'b0}}, hi_reg};
-  wire [     IDX_W-1:0] age_less = loaded_reg ? age_new_reg : age_kept_reg;
-  wire [     IDX_W-1:0] ahead_less = loaded_reg ? ahead_new_reg : ahead_kept_reg;
+  wire             count_step = sample_count[0] ^ count_low_q_reg;
+  wire [      1:0] ring_step = ring_count[1:0] - ring_low_q_reg;
+  wire [IDX_W-1:0] count_step_ext = {{(IDX_W - 1) {1'b0}}, count_step};
+  wire [IDX_W-1:0] ring_step_ext = {{(IDX_W - 2) {1'b0}}, ring_step};
+  wire [IDX_W-1:0] window_base = base_from_job_reg ? job_wstart : wstart_reg;
+  wire [IDX_W-1:0] lo_less = ~{{(IDX_W - OFFSET_W) {1'b0}}, lo_reg};
+  wire [IDX_W-1:0] hi_less = ~{{(IDX_W - OFFSET_W) {1'b0}}, hi_reg};
+  wire [IDX_W-1:0] age_less = loaded_reg ? age_new_reg : age_kept_reg;
+  wire [IDX_W-1:0] ahead_less = loaded_reg ? ahead_new_reg : ahead_kept_reg;
 
+  // The window base comes from the job port while no job runs and from our
+  // own copy once it does. The select is a register, because start is late
+  // and would otherwise fan out into both 32-bit subtractions. A start can
+  // only follow a cycle with neither start nor active.
   always @(posedge clk) begin
     if (!rst_n) begin
-      loaded_reg <= 1'b0;
+      loaded_reg        <= 1'b0;
+      base_from_job_reg <= 1'b1;
     end else begin
-      loaded_reg <= load;
+      loaded_reg        <= load;
+      base_from_job_reg <= ~start & ~active;
     end
     count_low_q_reg <= sample_count[0];
     ring_low_q_reg  <= ring_count[1:0];
@@ -260,7 +267,7 @@ module bss_fft_read #(
   // No read goes out in the cycle of a segment change nor in the next one,
   // while the job decides on the registered window check. The overrun waits
   // one cycle too, so a truncation in the same cycle takes precedence.
-  reg seg_change_q_reg;
+  reg  seg_change_q_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

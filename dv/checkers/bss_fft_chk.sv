@@ -29,7 +29,9 @@ module bss_fft_chk (
     input logic [                10:0] read_hi_offset,
     input logic [                 2:0] read_inflight,
     input logic [                 2:0] read_alloc,
-    input logic [                 2:0] read_ready
+    input logic [                 2:0] read_ready,
+    input logic                        read_start,
+    input logic                        read_from_job
 );
 
   // Checks hold off until a first reset has been applied, because the design
@@ -149,6 +151,10 @@ module bss_fft_chk (
       !(cut && !past_cut[`BSS_IDX_W-1]))
   else report_failure("ring read at or past the start of a new segment");
 
+  a_read_base :
+  assert property (@(posedge clk) disable iff (!armed) read_start |-> read_from_job)
+  else report_failure("reader started with its window base on its own copy");
+
   a_read_bounds :
   assert property (@(posedge clk) disable iff (!armed) read_ready <= read_alloc &&
       read_alloc <= 3'd4 && read_inflight <= 3'd3)
@@ -188,5 +194,7 @@ bind bss_fft bss_fft_chk u_chk (
     .read_hi_offset(u_read.hi_reg),
     .read_inflight (u_read.inflight_reg),
     .read_alloc    (u_read.alloc_count_reg),
-    .read_ready    (u_read.ready_count_reg)
+    .read_ready    (u_read.ready_count_reg),
+    .read_start    (u_read.start),
+    .read_from_job (u_read.base_from_job_reg)
 );
