@@ -430,38 +430,40 @@ Synthesis
 
 ``make synth-bss`` synthesizes and times the whole ``bss_top`` with its SRAM
 macros at the slow corner (1.08 V, 125 °C) and 61.44 MHz, with the
-constraints of ``syn/bss_top.sdc``. The first run on the units as written
-gave 344,031 cells and a worst setup slack of −2.31 ns: synthesis built the
-wide accumulators, the threshold products and the 32-bit window compares as
-ripple chains. Three rounds split them into stages (accumulators in halves
-with a registered carry, products in partial products summed a cycle later,
-window compares on 11 low bits with the high part registered, the ring read
-distances kept a cycle ahead, one CORDIC rotation a stage). The last run
-gave:
+constraints of ``syn/bss_top.sdc``. Synthesis builds wide adders as ripple
+chains unless a path needs more, so the long arithmetic is split into
+stages: accumulators in halves with a registered carry, threshold products
+in partial products summed a cycle later, window compares on 11 low bits
+with the high part registered, the ring read distances kept a cycle ahead,
+and one CORDIC rotation a stage. The last run gave:
 
 =====================  ==================================================
 Figure                 Value
 =====================  ==================================================
-Cells                  357,032
-Registers              45,961
-Area                   6.06 mm² (standard cells and the four SRAM macros)
-Worst setup slack      −0.03 ns, ``u_fft.state_reg`` to
-                       ``u_fft.u_read.count_base_reg[31]``
-Total negative slack   −0.03 ns
+Cells                  356,954
+Registers              45,962
+Area                   6.05 mm² (standard cells and the four SRAM macros)
+Worst setup slack      +0.28 ns, ``u_dmrs.g_im_reg`` to
+                       ``u_dmrs.sq_im_reg[7][38]``
+Total negative slack   0 ns
 =====================  ==================================================
 
-The coarse offset in ``bss_peak`` splits each C1 part into a signed high half
-and an unsigned low half of 9 bits. Each product register holds the two
-products of one half, and the halves are joined in the sum a cycle later.
-Neither the products nor the sums are among the 20 worst endpoints of this
-netlist, so both have more than 1.0 ns to spare.
+The worst paths are the squares of the DMRS group sums and of the SSS
+window sums that make up the coherent power, each a multiplier between two
+registers. The layout estimate puts the worst path elsewhere, in an FFT
+stage, with 2.01 ns to spare. Synthesis spends the time that its estimate
+shows as spare on area, so a change in one unit can move the worst path to
+another.
 
-The only failing path is the carry chain of the 32-bit base count in the
-FFT read unit, built as a ripple chain after the state decode. The layout
-estimate gives it 0.94 ns to spare. The APB inputs arrive at 30 % of the
-period and reach no counter of ``bss_regs``, because the counter clear is
-taken from a register. Synthesis spends the time that its estimate shows as
-spare on area, so a change in one unit can move the worst path to another.
+The FFT read unit selects the window base of its two 32-bit ring distances
+with a register, which points at the job port while no job runs and at its
+own copy once one does. The start pulse is decoded from the FFT state late
+in the cycle, and it would otherwise drive the select of both subtractions.
+The coarse offset in ``bss_peak`` splits each C1 part into a signed high
+half and an unsigned low half of 9 bits. Each product register holds the two
+products of one half, and the halves are joined in the sum a cycle later.
+The APB inputs arrive at 30 % of the period and reach no counter of
+``bss_regs``, because the counter clear is taken from a register.
 
 Synthesis holds 160 register bits at a constant. They are kept on purpose:
 the low bits of the CORDIC angle registers, fixed by the angle table whatever

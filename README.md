@@ -435,7 +435,7 @@ block through [sw/bss_regs.h](sw/bss_regs.h).
 | Retuning: tag changed every 5 ms at 30 kHz (38,400 samples) over 200 segments, 10 dB | every SSB wholly in a segment after the refill DETECTED, every candidate crossing a change TRUNCATED, none lost | 7.68 million samples, 2,009 records (1,800 DETECTED, 199 TRUNCATED, 10 NO_SSS), none dropped or lost, every record equal to the model | `make bss-retune-full` (eight segments in `make test`, test `retune`) |
 | Flush with a full candidate queue and the back end running, `m_axis_tready` high | last FLUSHED record within 128 cycles of the CMD write | 38 cycles, 44 with four records already in the record queue | `make test` (top-level tests `flush_full`, `flush_twice`) |
 | Record of a single candidate with no later one | without waiting for another candidate | 1,191 cycles after the job's last sample | `make test` (top-level test `latency`) |
-| Synthesis of `bss_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 357,032 cells, 45,961 registers, 6.06 mm², worst setup slack −0.03 ns, missed (one path, from the sequencer's FFT state through the window base of the FFT's ring reads into a 32-bit distance), +0.94 ns by the layout estimate | `make synth-bss` |
+| Synthesis of `bss_top`, IHP SG13G2 slow corner, 61.44 MHz, with the SRAM macros | no negative slack | 356,954 cells, 45,962 registers, 6.05 mm², worst setup slack +0.28 ns (the squares of the DMRS group sums), +2.01 ns by the layout estimate | `make synth-bss` |
 | Mutants of the SSB units (31 rows drawn across the eight units, one more drawn in place of a row that did not build) | every one killed, at most two waived | 27 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
 ### Known issues
@@ -461,16 +461,8 @@ block through [sw/bss_regs.h](sw/bss_regs.h).
   equivalence checks and the gate-level tests of the SSB synchronizer are not
   done yet; they come with its closure. The top-level testbench names its
   cover points in `dv/bss_tb/cover_points.txt` but has no covergroups yet.
-- Synthesis misses the clock at the slow corner by 0.03 ns on one path,
-  from the sequencer's FFT state through the window-base multiplexer of the
-  FFT's ring reads into a 32-bit subtraction (+0.94 ns by the layout
-  estimate). After the SSS and DMRS read enables were masked by their abort,
-  the worst path moved three times: −0.33 ns on the coarse-offset products
-  of bss_peak, which are now split in halves, then −0.59 ns on the counter
-  clear from the APB inputs, which is now registered, then this path. A
-  version that subtracts both window bases and selects the difference gave
-  the same netlist, because synthesis shares the two subtractors again. No
-  layout has been tried.
+- The margin of synthesis is small at the slow corner (+0.28 ns on the
+  squares of the DMRS group sums, +2.01 ns by the layout estimate).
 - The flush interrupt FLUSH_DONE is checked to be set after the last FLUSHED
   record, not in an exact cycle, and the DROP bit only by a read after the
   traffic drains.
