@@ -510,7 +510,9 @@ Other targets:
 The tools and their versions, and which tool runs each step, are in
 [tools/README.rst](tools/README.rst). The scripts need py3gpp 0.6.0 and NumPy
 from PyPI. Tests that fail today without failing CI are listed in
-`dv/known_issues.txt` (it is empty at present).
+`dv/known_issues.txt` (it is empty at present). `make mutants` always
+writes its results under `build/mutants`, so with any other `BUILD` it
+records a failure after a good run.
 
 `.ci/run` from a clean clone with an empty HOME ended `273 passed, 0 failed`
 in 18.2 minutes on the eight cores of the build machine, for the three blocks
