@@ -69,7 +69,9 @@ bss_fft        every ring read and grid write for random, tone and extreme
                offsets near ±0.45 SCS, overrun at the 4,079/4,080 boundary,
                truncation before, inside and after the window, flush at each
                phase, samples arriving at one per 2, 8 and 16 cycles, jobs
-               back to back and a last job with no later job
+               back to back and a last job with no later job, job data
+               changed while its job runs, a job offered in the first cycle
+               after a reset
 bss_sss        SSBs over flat and two-tap channels at six noise levels, noise
                only, all-zero and full-scale grids, ties, the boundary of the
                "+1" of the normalizer, CORDIC latencies of 2 to 760 cycles

@@ -869,6 +869,70 @@ module tb_bss_fft;
     end
   endtask
 
+  // Job data counts only while job_valid is high, so we keep changing it
+  // while each job runs. Its window then lies at least 2^30 samples back,
+  // and a read that took its distances from it would end the job OVERRUN.
+  task automatic phase_job_port();
+    for (int n = 0; n < 8; n++) begin
+      int unsigned w;
+      period = n < 4 ? 0 : 2;
+      stall_percent = n < 4 ? 0 : 10;
+      content = rng.range(0, 3);
+
+      // the last job waits for its samples
+      if (n < 7) begin
+        store_ahead(1200);
+        w = sample_count - 1100 - rng.range(0, 50);
+      end else begin
+        w = sample_count + rng.range(2, 200);
+      end
+      issue(w, rng.range(0, 17), random_coarse(), take_half(), -1, 1'b0);
+
+      // other jobs on the port
+      while (job != null) begin
+        job_data = `BSS_JOB_W'({rng.word(), rng.word()});
+        job_data[`BSS_JOB_WSTART] = w - 32'h4000_0000 - rng.range(0, 4095);
+        @(negedge clk);
+      end
+    end
+    period = 2;
+    stall_percent = 0;
+  endtask
+
+  // A job offered in the first cycle after a reset. The job before the
+  // reset overruns at once, and its window must not reach the new job.
+  task automatic phase_reset_offer();
+    int unsigned w;
+    int start_count;
+    bit h;
+    period = 2;
+    stall_percent = 0;
+    store_ahead(200);
+    issue(sample_count - 4200 - rng.range(0, 50), 0, random_coarse(), take_half());
+    store_ahead(1200);
+    while (readback_queue.size() != 0 || half_busy[0] || half_busy[1]) @(negedge clk);
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+
+    // offered with the release
+    w = sample_count - 1100 - rng.range(0, 50);
+    h = take_half();
+    start_count = job_count;
+    job_data = '0;
+    job_data[`BSS_JOB_WSTART] = w;
+    job_data[`BSS_JOB_ADVANCE] = 5'(rng.range(0, 17));
+    job_data[`BSS_JOB_COARSE] = 16'(random_coarse());
+    job_data[`BSS_JOB_HALF] = h;
+    job_valid = 1'b1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    job_valid = 1'b0;
+    if (job_count != start_count + 1) fail("job offered with the reset release not taken");
+    half_busy[h] = 1'b1;
+    wait_for_idle();
+  endtask
+
   // Reads of a half that another client owns reach no macro, and the grid
   // checker counts them
   task automatic phase_foreign();
@@ -975,6 +1039,10 @@ module tb_bss_fft;
     $display("t=%0d: phase_flush done, %0d errors", now, errors);
     phase_random(150);
     $display("t=%0d: phase_random done, %0d errors", now, errors);
+    phase_job_port();
+    $display("t=%0d: phase_job_port done, %0d errors", now, errors);
+    phase_reset_offer();
+    $display("t=%0d: phase_reset_offer done, %0d errors", now, errors);
 
     wait_for_idle();
     while (readback_queue.size() != 0 || half_busy[0] || half_busy[1]) @(negedge clk);
